@@ -1,0 +1,573 @@
+Prehnite-FEC interface specification
+====================================
+
+Prehnite-FEC encodes and decodes a time-varying (M,3,6) LDPC convolutional
+code on LANES lockstep lanes. Every lane carries the same code, so one step
+is one information bit and one code bit per lane. The encoder takes one
+information step per cycle and the decoder returns one decoded step per
+cycle, with a decode latency that is a build constant.
+
+This document is the reference for the RTL, the reference model and the
+tests. Where the RTL and this document disagree, this document decides.
+
+Build parameters
+----------------
+
+One configuration struct (``pfc_cfg_t`` in ``pfc_pkg``) sets the build.
+
+=================  =======  ======  ==========================================
+Field              Default  Layout  Meaning
+=================  =======  ======  ==========================================
+``lanes``          32       4       lockstep lanes (1 to 32)
+``num_proc``       12       2       decoder processors (1 to 12)
+``m_max``          128      32      largest code memory, a power of two
+``t_max``          64       16      largest period, min(64, m_max/2)
+``n_pre_banks``    12       12      pre-store banks per processor
+``enc_desc_depth`` 8        8       encoder descriptor queue entries
+``dec_desc_depth`` 8        8       decoder descriptor queue entries
+``cmpl_depth``     16       16      completion entries per path
+``llr_buf_depth``  16       16      LLR input buffer, in beats
+``out_fifo_depth`` 64       64      decoded output FIFO, in steps
+=================  =======  ======  ==========================================
+
+We write L for ``lanes``, and a half is L bits (or L LLRs) of a packed beat.
+
+The code
+--------
+
+Parity check
+~~~~~~~~~~~~
+
+At step t with phase phi, every lane has an information bit u(t) and a code
+bit v(t), and one parity check closes over GF(2)::
+
+    v(t) + v(t-M) + v(t-a(phi)) + u(t-b1(phi)) + u(t-b2(phi)) + u(t-b3(phi)) = 0
+
+M is the code memory (4 <= M <= m_max) and T the period (2 <= T <= t_max).
+The backward delays a, b1, b2 and b3 lie in 1..M-1 and the three b delays
+of a phase are distinct. The phase is chain-relative: it is 0 at the first
+step of a chain and advances by one per step modulo T, tail steps included.
+The period count n is the number of completed periods since the chain's
+first step, so t = nT + phi counted from the chain start. Bits before the
+chain start are known zeros.
+
+Edges and forward offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the four delayed terms must be a permutation of the phases: for each
+term d, the map phi -> (phi - d(phi)) mod T is one-to-one. Every bit then
+takes part in exactly three checks, one per edge:
+
+=====  ============  ======================================================
+Edge   Bit           Check that reaches it
+=====  ============  ======================================================
+D0     v(t)          check t (its own)
+DM     v(t)          check t+M
+DA     v(t)          check t+fa, where a(phase of t+fa) = fa
+U1     u(t)          check t+fb1, where b1(phase of t+fb1) = fb1
+U2     u(t)          check t+fb2, where b2(phase of t+fb2) = fb2
+U3     u(t)          check t+fb3, where b3(phase of t+fb3) = fb3
+=====  ============  ======================================================
+
+The forward offsets fa, fb1, fb2 and fb3 are tabulated per phase of the bit.
+A code must have no forward offset that is a multiple of T, because the
+pre store cannot place such an edge. Tables that break this rule or the
+permutation rule are invalid and are never written by conforming software.
+
+Encoder
+~~~~~~~
+
+The encoder keeps, per lane, m_max partial-parity bits f[0..m_max-1]. Before
+step t, f[k] is the parity that bits before t contribute to check t+k.
+Every step::
+
+    v(t)  = f[0]
+    f'[k] = f[k+1]                  for k < m_max-1, f'[m_max-1] = 0
+    f'[fb_i(phi)-1] ^= u(t)          for i = 1, 2, 3
+    f'[fa(phi)-1]   ^= v(t)
+    f'[M-1]         ^= v(t)
+
+f is cleared at the first step of every chain.
+
+Termination
+~~~~~~~~~~~
+
+A terminated frame is followed by tau(phi_e) tail steps, where phi_e is the
+phase of the first tail step. In a tail step at phase phi the information
+bit is u(t) = parity(f AND TMASK(phi)) over the f present before the step,
+and the code bit is v(t) = f[0] as usual. After the last tail step f must be
+zero in every lane. A nonzero state sets ``term_fail`` in the frame's
+completion record and counts; the next chain clears f in any case.
+
+Puncturing
+~~~~~~~~~~
+
+Each slot has one 4-bit pattern per rate. The pattern period p is 1, 2, 3
+and 4 for rates 1/2, 2/3, 3/4 and 4/5. The pattern index of a step is its
+step number within its frame (tail steps included, 0 at the frame's first
+step) modulo p. Bit k of the pattern set means that v is sent at pattern
+index k. The information half is always sent, so a step is one half (v
+punctured) or two halves (u then v).
+
+Code slots
+----------
+
+There are two slots. Each holds one complete code, written word by word
+through the table window and made usable by a commit. Word addresses are
+32-bit word indices inside the slot, and phi runs over 0..t_max-1.
+
+=======================  ==========  =======================================
+Word index               Name        Fields
+=======================  ==========  =======================================
+0x000                    PARAM       [7:0] M, [14:8] T
+0x001                    PUNCT       [3:0] rate 1/2, [7:4] rate 2/3,
+                                     [11:8] rate 3/4, [15:12] rate 4/5
+0x100 + 4 phi            DELAY       [7:0] a, [15:8] b1, [23:16] b2,
+                                     [31:24] b3
+0x101 + 4 phi            FWD         [7:0] fa, [15:8] fb1, [23:16] fb2,
+                                     [31:24] fb3 (of a bit at phase phi)
+0x102 + 4 phi            TAIL        [8:0] tau(phi)
+0x400 + 4 phi + w        TMASK       bit j is mask bit 32w+j, w < m_max/32
+                                     (one word when m_max is 16)
+0x800 + 8 phi + k        BANKMAP     access k of a step at phase phi:
+                                     [3:0] bank, [11:4] base,
+                                     [14:12] log2 W, [22:16] q
+=======================  ==========  =======================================
+
+Bits above the stored width of a field read as zero. Word 0x103 + 4 phi and
+every index not listed is reserved: a write to it is refused with SLVERR.
+
+Pre-store bank map
+~~~~~~~~~~~~~~~~~~
+
+The decoder's pre store holds variable-to-check messages of edges DA, U1,
+U2 and U3 from the bit's entry until its check runs. A step at phase phi
+makes eight pre-store accesses, listed in BANKMAP order: k = 0 to 3 write
+the entering bit's DA, U1, U2 and U3 messages, and k = 4 to 7 read the DA,
+U1, U2 and U3 messages that check t needs. An access at period count n goes
+to word ``base + ((n - q) mod W)`` of bank ``bank``. A write uses q = 0 and
+a read uses q = floor((phi_bit + f) / T), where f is the edge's forward
+offset and phi_bit the bit's phase, so both reach the same word. The table
+generator colors the edges so that the eight banks of every phase are
+distinct, and places the words so that no two live messages share a word.
+
+Ports
+-----
+
+One clock and one active-low asynchronous reset. All streams are AXI4-Stream
+and transfer on TVALID and TREADY high at a rising edge.
+
+========================  ======  ===========  ================================
+Port                      Dir     Width        Notes
+========================  ======  ===========  ================================
+``clk``                   in      1            333 MHz in the reference flow
+``rst_n``                 in      1            asynchronous assert, synchronous release outside
+``s_axil_*``              in/out  32-bit data  AXI4-Lite slave, 16-bit address
+``irq``                   out     1            OR of IRQ_STATUS AND IRQ_ENABLE
+``s_info_tdata``          in      L            one information step
+``s_info_tuser``          in      1            marker
+``s_info_tlast``          in      1            last information step of a frame
+``s_info_tvalid/tready``  in/out  1            backpressured
+``m_coded_tdata``         out     2L           two halves, half 0 in the low bits
+``m_coded_tuser``         out     39           packed-stream TUSER
+``m_coded_tlast``         out     1            beat holds a frame's last bit
+``m_coded_tvalid/tready`` out/in  1            backpressure from the modem
+``s_llr_tdata``           in      2L x 6       LLR j in bits [6j+5:6j]
+``s_llr_tuser``           in      39           packed-stream TUSER
+``s_llr_tlast``           in      1            beat holds a frame's last LLR
+``s_llr_tvalid``          in      1            no TREADY; the radio cannot stall
+``m_dec_tdata``           out     L            one decoded step
+``m_dec_tuser``           out     31           decoded-stream TUSER
+``m_dec_tlast``           out     1            last beat of a frame
+``m_dec_tvalid/tready``   out/in  1            from the output FIFO
+========================  ======  ===========  ================================
+
+AXI4-Lite signals are ``awaddr[15:0]``, ``awprot``, ``awvalid``,
+``awready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``,
+``bresp``, ``bvalid``, ``bready``, ``araddr[15:0]``, ``arprot``,
+``arvalid``, ``arready``, ``rdata[31:0]``, ``rresp``, ``rvalid`` and
+``rready``, each with the ``s_axil_`` prefix.
+
+Streams
+-------
+
+Information in
+~~~~~~~~~~~~~~
+
+One beat is one step: bit l of TDATA is u of lane l. TUSER bit 0 marks the
+step as carrying a timing marker. TLAST marks the frame's last information
+step. The encoder takes a beat only while an encoder descriptor is open and
+the path is out of reset, so TREADY is low with no descriptor, during tail
+steps and while coded out is stalled.
+
+The data of a frame starts with the first beat after the previous frame's
+TLAST (or after a hard reset). If TLAST comes before the descriptor length,
+the remaining information steps are filled with zeros without taking beats
+and the frame is flagged ``short_frame``. If the descriptor length is reached
+without TLAST, the excess beats are taken and dropped up to and including
+TLAST, and the frame is flagged ``long_frame``. After an encoder soft reset
+that hit a frame in mid-data, the input drops beats up to and including the
+next TLAST before the next frame binds.
+
+Packed streams (coded out and LLR in)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat is two halves of L bits (coded) or L LLRs (LLR in). Steps are laid
+out half by half in order: the information half, then the code half unless
+punctured. Frames follow each other with no padding, so a frame can start
+in half 1. Only the last beat before the encoder runs out of steps may be
+partial, and then only half 0 is valid. A beat is sent as soon as both
+halves are filled, and a half-filled beat is flushed in a cycle in which no
+next step is ready.
+
+On LLR in, an LLR is 6-bit two's complement, positive meaning that the bit
+is more likely 0. The value -32 is saturated to -31.
+
+======  =========  ==========================================================
+Bits    Field      Meaning
+======  =========  ==========================================================
+0       partial    only half 0 is valid
+2:1     sof[h]     a frame's first step starts in half h
+4:3     eof[h]     a frame's last bit (or LLR) is in half h
+6:5     mrk[h]     the step that starts in half h carries a marker
+22:7    tag0       tag of the frame that starts in half 0 (zero otherwise)
+38:23   tag1       tag of the frame that starts in half 1 (zero otherwise)
+======  =========  ==========================================================
+
+TLAST is the OR of eof. The encoder puts the descriptor tag in the TUSER of
+the frame's first beat. The link carries it, and on LLR in the tag at a
+frame start binds the frame to a decoder descriptor.
+
+Decoded out
+~~~~~~~~~~~
+
+One beat is one decoded information step: bit l of TDATA is the decision on
+u of lane l. Tail steps are not sent.
+
+======  =========  ==========================================================
+Bits    Field      Meaning
+======  =========  ==========================================================
+0       marker     the step carries a marker
+1       sof        first step of a frame
+2       err        the frame was closed early (with TLAST)
+14:3    wait       extra delay of this beat, in cycles, saturating at 4095
+30:15   tag        the frame's tag
+======  =========  ==========================================================
+
+The wait field is the sum of the cycles the step's slot lay behind its LLR
+arrival and the cycles the beat spent in the output FIFO beyond its
+fall-through time. The port-to-port delay of a beat is LAT_DEC_PORT plus
+wait, exactly, so the time stack can subtract it.
+
+A closing beat (after an output FIFO overflow) has TLAST and err set,
+TDATA zero and marker and sof clear. It carries no decoded step.
+
+Descriptors and completions
+---------------------------
+
+Each path has a descriptor queue and an in-order completion queue. A
+descriptor gives the length in information steps (1 to 2^24-1), the slot,
+the rate, terminated or continuous, and a 16-bit tag.
+
+A push is refused with SLVERR, counted in DESC_REFUSED and flagged in
+IRQ_STATUS when any of these holds:
+
+- the descriptor queue is full
+- no completion entry can be reserved
+- the named slot is not committed
+- the previous accepted descriptor of the path was continuous and names the
+  other slot
+- the length is zero
+- the path is in soft reset
+
+A frame is fresh when it is the first accepted on its path since reset or
+when the previous accepted frame was terminated. A chain is a fresh frame
+together with the continuous frames that follow it, and it ends with a
+terminated frame. At each fresh start the decoder samples DEC_CFG.ACTIVE and
+DEC_CFG.OFFSET, and the whole chain uses those values.
+
+Completion records leave in descriptor order. The record holds the tag, the
+status word, the step count (tail included) and, for the decoder, the
+corrected-bit and unsatisfied-check counts.
+
+=====  ===============  =====================================================
+Bit    Status field     Set when
+=====  ===============  =====================================================
+0      valid            a record is present at the head
+1      terminated       the descriptor was terminated
+2      frame_err        any of bits 3 to 11
+3      short_frame      the input ended before the descriptor length
+4      long_frame       the input ran past the descriptor length
+5      term_fail        the encoder state was nonzero at tail end
+6      aborted          a soft reset of the path ended the frame
+7      ofifo_overflow   decoded output was dropped and the frame closed
+8      lost             the decoder skipped the descriptor (see binding)
+9      overrun          an LLR beat of the frame was dropped
+10     underrun         the frame's steps had a gap inside their chain
+11     bank_conflict    a pre-store access of the frame was dropped
+=====  ===============  =====================================================
+
+Registers
+---------
+
+All registers are 32 bits at word-aligned byte addresses. A write with WSTRB
+other than 0xF, a write to a read-only register and any access to an
+unlisted address return SLVERR and have no effect (reads return zero). Read
+and write channels are independent and take back-to-back transfers.
+
+======  =================  ======  ===========  ================================
+Offset  Name               Access  Reset        Fields
+======  =================  ======  ===========  ================================
+0x000   ID                 RO      0x50464543   ASCII "PFEC"
+0x004   VERSION            RO      0x00010000   [31:16] major, [15:0] minor
+0x008   BUILD0             RO      build        [7:0] lanes, [15:8] num_proc,
+                                                [23:16] m_max, [31:24] t_max
+0x00C   BUILD1             RO      build        [7:0] n_pre_banks,
+                                                [15:8] enc_desc_depth,
+                                                [23:16] dec_desc_depth,
+                                                [31:24] cmpl_depth
+0x010   CTRL               RW      0            [0] ENC_SRST, [1] DEC_SRST
+0x014   DEC_CFG            RW      see fields   [7:0] ACTIVE (reset num_proc),
+                                                [12:8] OFFSET (reset 1)
+0x020   IRQ_STATUS         RW1C    0            one bit per event below
+0x024   IRQ_ENABLE         RW      0            same layout
+0x030   LAT_DEC            RO      build        L in cycles
+0x034   LAT_DEC_PORT       RO      build        D_RX + L + D_OUT
+0x038   LAT_ENC            RO      build        encoder latency in cycles
+0x100   counters           RO/WC   0            17 counters, 4 bytes apart
+0x200   ENC_DESC_LEN       RW      0            [23:0] length
+0x204   ENC_DESC_PUSH      WO      n/a          [0] slot, [2:1] rate,
+                                                [3] terminated, [31:16] tag
+0x208   ENC_Q_STATUS       RO      0            [7:0] queued descriptors,
+                                                [15:8] free completion entries,
+                                                [16] head record ready
+0x210   ENC_CMPL_W0        RO      0            head record: [11:0] status,
+                                                [31:16] tag
+0x214   ENC_CMPL_W1        RO      0            head record: steps
+0x21C   ENC_CMPL_POP       WO      n/a          any value pops the head
+0x220   DEC_DESC_LEN       RW      0            [23:0] length
+0x224   DEC_DESC_PUSH      WO      n/a          as ENC_DESC_PUSH
+0x228   DEC_Q_STATUS       RO      0            as ENC_Q_STATUS
+0x230   DEC_CMPL_W0        RO      0            head record: [11:0] status,
+                                                [31:16] tag
+0x234   DEC_CMPL_W1        RO      0            head record: steps
+0x238   DEC_CMPL_W2        RO      0            head record: corrected bits
+0x23C   DEC_CMPL_W3        RO      0            head record: unsatisfied checks
+0x240   DEC_CMPL_POP       WO      n/a          any value pops the head
+0x300   TBL_ADDR           RW      0            [15:0] word index, [16] slot
+0x304   TBL_DATA           RW      n/a          table word at TBL_ADDR
+0x308   TBL_COMMIT         WO      n/a          [0] slot
+0x30C   TBL_STATUS         RO      0            [1:0] valid, [3:2] locked,
+                                                [15:8] generation 0,
+                                                [23:16] generation 1
+======  =================  ======  ===========  ================================
+
+A write to DEC_CFG with ACTIVE of 0 or above num_proc, or OFFSET above 31,
+returns SLVERR and has no effect. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
+no record is ready, and a pop with no ready record returns SLVERR. A write
+or a read of TBL_DATA increments the word index of TBL_ADDR afterwards,
+including on SLVERR.
+
+Interrupts and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  =================  ===============  ==================================
+Bit    Event              Counter index    Counts
+=====  =================  ===============  ==================================
+0      ENC_DONE           0 ENC_FRAMES     encoder records completed
+1      DEC_DONE           1 DEC_FRAMES     decoder records completed
+2      DESC_REFUSED       2                refused pushes, both paths
+3      SLOT_LOCKED        3                refused table writes and commits
+4      OVERRUN            4                dropped LLR beats (buffer full)
+5      NO_DESC            5                LLR beats dropped for want of a
+                                           descriptor
+6      UNDERRUN           6                gaps inside a chain
+7      BANK_CONFLICT      7                steps with a dropped pre-store
+                                           access
+8      TERM_FAIL          8                frames with nonzero tail-end state
+9      OFIFO_OVF          9                frames closed by output overflow
+10     ENC_SHORT          10               short encoder frames
+11     ENC_LONG           11               long encoder frames
+12     DEC_SHORT          12               short decoder frames
+13     DEC_LONG           13               long decoder frames
+14     DEC_LOST           14               skipped decoder descriptors
+n/a    n/a                15 CORRECTED     corrected bits, all frames
+n/a    n/a                16 UNSAT         unsatisfied checks, all frames
+=====  =================  ===============  ==================================
+
+Counter i is at 0x100 + 4i. Counters wrap at 2^32. A write of any value
+clears a counter.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+================================================  ===========================
+Case                                              Outcome
+================================================  ===========================
+AXI read and write of one register in a cycle     the read returns the value
+                                                  before the write
+counter read while it counts                      the value before the
+                                                  increment of that cycle
+counter clear and increment in one cycle          the counter becomes 1
+IRQ_STATUS clear and a new event in one cycle     the bit stays set
+completion pop and a record completing            the pop takes the head, the
+                                                  new record waits behind it
+table write or commit to a locked slot            SLVERR, no effect, counted
+                                                  and flagged SLOT_LOCKED
+descriptor push and slot write                    cannot meet: both are AXI
+                                                  writes and are serialized
+================================================  ===========================
+
+Slot use and commit
+~~~~~~~~~~~~~~~~~~~
+
+A slot is locked while any queued or in-flight frame of either path names
+it, or while an open chain on either path uses it. A chain stays open from
+its fresh frame until its terminated frame completes. A write of a table
+word to an unlocked slot clears its valid bit, so that descriptors naming it
+are refused until the next commit. A commit of an unlocked slot sets valid
+and increments its 8-bit generation. Tables in use never change, so a
+switch between slots is step-exact and needs no host action.
+
+Decoder
+-------
+
+Binding LLR frames
+~~~~~~~~~~~~~~~~~~
+
+The decoder input finds frames by ``sof`` and the tag in TUSER, not by
+counting. At a frame start with tag X the input compares X with the tag of
+the oldest open decoder descriptor, Y:
+
+- X = Y: the frame binds to the descriptor.
+- (X - Y) mod 2^16 in 1..32767: Y's frame was lost. The descriptor
+  completes with ``lost`` and no output, DEC_LOST counts, and the next
+  descriptor is compared in the next cycle. The LLR buffer holds the beats
+  meanwhile.
+- otherwise, or no open descriptor: the frame has no descriptor. Its beats
+  are dropped up to the next frame start and NO_DESC counts them.
+
+A bound frame is expected to hold its information steps plus tau tail steps
+when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
+its last complete step, is flagged ``short_frame``, and is closed on decoded
+out with TLAST and err. No fill steps are issued. If the expected length is
+reached first, the rest is dropped up to ``eof`` and the frame is flagged
+``long_frame``. After a reset or a dropped beat the input drops data up to
+the next frame start.
+
+Phase and period always advance by the descriptor's full length (tail
+included), so a chain keeps the encoder's phase across a short or lost
+frame. The steps that never arrived break the chain, though: the next
+received step restarts the steps-since-start count as if the chain were
+fresh, and its masked edges count as erasures (input 0) instead of known
+zeros (+127). The context flag ``erase`` marks these steps until the count
+saturates. A fresh chain never has ``erase`` set.
+
+Step slots
+~~~~~~~~~~
+
+Let a(k) be the cycle in which the beat holding the last LLR of step k is
+taken, counting steps of all frames in order. The slot of step k is::
+
+    s(k) = max(a(k), s(k-1) + 1)
+
+Step k enters the decoder head at s(k) + D_RX. Steps of one chain whose
+slots are not consecutive leave a gap, which UNDERRUN counts once per gap.
+The wait field of the step starts at s(k) - a(k). A beat that arrives while
+the LLR buffer is full is dropped and counted as OVERRUN.
+
+Messages and schedule
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel LLRs widen to 8-bit messages by sign extension, and a punctured v
+gets LLR 0. Messages are 8-bit two's complement saturated to -127..127.
+The head sets all three variable-to-check messages of a bit to its channel
+LLR. Every active processor then runs one iteration:
+
+- Each check s of the chain takes the six variable-to-check messages of its
+  bits from the processor input. An edge to a bit before the chain start
+  (backward delay greater than the steps-since-start count of s) is masked,
+  and its input counts as +127, or as 0 when ``erase`` is set.
+- With offset o, the check-to-variable message on edge i is the product of
+  the signs of the other five inputs (0 counts as positive) times
+  max(min of the other five magnitudes - o, 0).
+- A check-to-variable message reaches bit t only when the check ran, the
+  edge is not masked, the check is in the bit's chain, and
+  s(check) - s(t) <= m_max. Otherwise it counts as 0.
+- Bit t leaves with outgoing message sat(lambda + c_j + c_k) on each edge i,
+  where c_j and c_k are the messages of its other two edges, and with the
+  hard decision ``lambda + c1 + c2 + c3 < 0`` (full precision).
+
+Checks beyond the last step of a terminated frame are not run. A processor
+beyond the chain's active count passes messages and decisions through with
+the same delay. The decisions of the last active processor are output.
+
+Latency
+~~~~~~~
+
+The decoder latency runs from the cycle a step enters the head to the cycle
+it is written into the output FIFO::
+
+    L = L_HEAD + num_proc * (m_max + P_PROC) + L_TAIL
+
+===========  ======  ====================================================
+Constant     Value   Meaning
+===========  ======  ====================================================
+D_RX         3       beat taken to head entry, for a step with s(k) = a(k)
+L_HEAD       4       head entry to processor 0 input
+P_PROC       9       processor delay beyond m_max
+L_TAIL       4       last processor output to FIFO write
+D_OUT        2       FIFO write to decoded-out beat with the sink ready
+LAT_ENC      4       encoder latency
+===========  ======  ====================================================
+
+At the defaults L = 4 + 12 x 137 + 4 = 1652 cycles. L and every marker's
+delay are the same for every code, rate, SNR, active count and frame mix.
+
+The encoder latency is measured per coded beat: a beat whose last half
+comes from an information step leaves LAT_ENC cycles after that step's
+handshake when coded TREADY is high.
+
+Errors
+------
+
+=====================  ==============  =======================================
+Case                   Counter         Effect
+=====================  ==============  =======================================
+LLR buffer full        OVERRUN         beat dropped, frame ends short,
+                                       input drops to the next frame start
+LLRs with no           NO_DESC         beats dropped to the next frame start
+descriptor
+gap inside a chain     UNDERRUN        decoded with the slot rule
+short input frame      ENC_/DEC_SHORT  encoder fills, decoder ends early
+long input frame       ENC_/DEC_LONG   excess dropped
+refused descriptor     DESC_REFUSED    SLVERR
+locked slot write      SLOT_LOCKED     SLVERR, tables unchanged
+bank conflict          BANK_CONFLICT   the higher-numbered access is dropped
+tail-end state         TERM_FAIL       flagged, next chain clears the state
+output FIFO full       OFIFO_OVF       rest of frame dropped, closing beat
+=====================  ==============  =======================================
+
+None of these can hang the block or change a later frame.
+
+Resets
+------
+
+=================  ==========================================================
+Reset              Effect
+=================  ==========================================================
+``rst_n``          everything returns to its reset value, slots invalid
+CTRL.ENC_SRST      encoder queue flushed, frames in flight aborted, info
+                   TREADY and coded TVALID low while set
+CTRL.DEC_SRST      decoder queue, LLR buffer, pipeline control and output
+                   FIFO flushed, frames in flight aborted, decoded TVALID
+                   low while set; LLR beats are ignored while set
+=================  ==========================================================
+
+A soft reset is held while its bit is 1. Registers, counters, interrupt
+state, slots and both completion queues survive soft resets. Every
+completion entry of the reset path that was reserved but not complete
+becomes complete with ``aborted``, in order. A decoded frame cut by a
+reset gets no TLAST. After any reset the next frame on the path starts
+fresh, and every port accepts a transfer in the first cycle after the
+reset ends.

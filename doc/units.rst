@@ -1,0 +1,75 @@
+Unit boundaries
+===============
+
+We split Prehnite-FEC into the units below. Inside a path, steps move on
+valid/ready handshakes carrying structs from ``pfc_pkg::pfc_types``, and the
+decoder core has no ready because it never stalls. Every unit takes the
+configuration struct ``CFG`` and its struct types as parameters, the hard
+reset ``rst_n`` (asynchronous, active low) and, where it belongs to a path,
+that path's soft reset as a synchronous clear.
+
+.. code-block:: text
+
+   info in -> pfc_sched_enc -> pfc_enc -> pfc_rmtx -> coded out
+   LLR in  -> pfc_rmrx -> pfc_dec_core (head, pfc_dctl, pfc_dproc x num_proc) -> pfc_dout -> decoded out
+                  \------------------ pfc_time (side information) ------------------/
+   pfc_regs <-> pfc_sched (queues, completions)    pfc_regs <-> pfc_tbl (slots)
+
+Connections
+-----------
+
+pfc_regs to pfc_sched
+  ``desc_push_valid``, ``desc_push_path`` (0 encoder, 1 decoder) and
+  ``desc_push`` (``desc_t``) for one cycle; ``desc_push_ok`` answers in the
+  same cycle. ``cmpl_pop_valid`` and ``cmpl_pop_path`` pop a record. The
+  scheduler shows each path's head record (``cmpl_t``), its ready flag and
+  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS.
+
+pfc_regs to pfc_tbl
+  ``tbl_wr_valid``, ``tbl_wr_slot``, ``tbl_wr_index``, ``tbl_wr_data`` and
+  ``tbl_commit_valid``/``tbl_commit_slot``, answered in the same cycle by
+  ``tbl_error`` (locked slot or reserved index). ``tbl_rd_*`` reads one word
+  for TBL_DATA. pfc_tbl reports ``slot_valid``, ``slot_locked`` and the
+  generations.
+
+pfc_sched to pfc_tbl
+  ``slot_busy[1:0]``: a queued or in-flight frame, or an open chain, names
+  the slot. pfc_tbl locks the slot from it.
+
+pfc_tbl to readers
+  Each reader has a read port of ``rd_slot`` and ``rd_phase``, answered by a
+  ``tbl_row_t`` one cycle later. The per-slot ``tbl_code_t`` (M, T and the
+  puncture patterns) is a static output of both slots. Read ports are
+  numbered: 0 pfc_sched_enc, 1 pfc_enc, 2 pfc_rmrx, 3 pfc_dec_core,
+  4 pfc_dout.
+
+pfc_sched_enc to pfc_enc to pfc_rmtx
+  ``enc_step_t`` from the scheduler (information, fill and tail steps with
+  their context), ``code_step_t`` from the encoder. pfc_rmtx raises
+  ``enc_frame_done`` with ``enc_frame_term_fail`` when a frame's last beat
+  is taken on coded out, and the scheduler completes the record.
+
+pfc_sched_dec to pfc_rmrx
+  The oldest open decoder descriptor (``dec_head_valid``, ``desc_t``, its
+  ``fresh`` flag and the ``active`` and ``offset`` values of its chain).
+  ``dec_head_bind`` takes it for the frame now starting, and
+  ``dec_head_lost`` completes it as lost. pfc_rmrx builds each step's
+  ``ctx_t`` with the shared counter ``pfc_step_ctx``.
+
+pfc_rmrx to pfc_dec_core and pfc_time
+  ``llr_step_t`` with ``valid`` and no ready, D_RX cycles after a step's
+  slot. pfc_time delays the side information (context, marker, wait and the
+  frame flags) by the core's latency, so that it meets the decisions at
+  pfc_dout.
+
+pfc_dec_core to pfc_dout
+  ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,
+  exactly L_HEAD + num_proc x (m_max + P_PROC) cycles after the step
+  entered. pfc_dout writes the output FIFO L_TAIL cycles later and raises
+  ``dec_frame_done`` with the completion record when a frame's last step
+  is written.
+
+Events
+  Every unit drives a ``pfc_events_t`` with pulses in counter order. The top
+  ORs them into pfc_regs, which counts them and sets IRQ_STATUS bit i for
+  counter i below 15.
