@@ -174,6 +174,7 @@ package pfc_pkg;
     localparam int unsigned DELAY_W = $clog2(CFG.m_max);
     localparam int unsigned M_W = $clog2(CFG.m_max + 1);
     localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
+    localparam int unsigned RECORD_W = clog2_min1(CFG.cmpl_depth);
 
     typedef logic [LANES-1:0] lane_bits_t;
     typedef logic [LANES-1:0][LLR_W-1:0] lane_llr_t;
@@ -215,6 +216,7 @@ package pfc_pkg;
     // Per-step context from pfc_sched
     typedef struct packed {
       logic [TAG_W-1:0]    tag;
+      logic [RECORD_W-1:0] record;       // completion entry reserved for the frame
       logic                slot;
       pfc_rate_e           rate;
       logic [1:0]          punct_index;  // step within the frame modulo the pattern period
