@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails (a cycle-watchdog stop counts). A
+mutant that does not build is reported as such and is not a kill. The run
+exits non-zero when a mutant survives that the table does not waive.
+"""
+import argparse
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WAIVERS = Path(__file__).with_name("waivers.tsv")
+
+
+def run_one(row, work):
+    ident, unit, name, line, kind, old, new, test = row
+    tree = work / ident
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    path = tree / name
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(line) - 1
+    if lines[index].strip() != old:
+        return ident, "gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    path.write_text("".join(lines))
+    result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", *test.split()],
+                            capture_output=True, text=True, timeout=1800)
+    output = result.stdout + result.stderr
+    if result.returncode == 0:
+        return ident, "survived"
+    if "FAIL build" in output:
+        return ident, "no-build"
+    return ident, "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="only rows of these units")
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rows = [r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines(keepends=True)[1:]]
+    if args.units:
+        rows = [r for r in rows if r[1] in args.units]
+    waived = {}
+    if WAIVERS.exists():
+        for r in WAIVERS.read_text().splitlines()[1:]:
+            ident, reason = r.split("\t", 1)
+            waived[ident] = reason
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, work), rows))
+    killed = sum(1 for _, s in results if s == "killed")
+    bad = 0
+    for ident, status in results:
+        note = ""
+        if status == "survived" and ident in waived:
+            note = f" (waived: {waived[ident]})"
+        elif status != "killed":
+            bad += 1
+        print(f"mutant {ident}: {status}{note}")
+    print(f"mutants: {killed} passed, {len(results) - killed} failed")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()
