@@ -93,7 +93,8 @@ Termination
 ~~~~~~~~~~~
 
 A terminated frame is followed by tau(phi_e) tail steps, where phi_e is the
-phase of the first tail step. In a tail step at phase phi the information
+phase of the first tail step. A tail is never shorter than M, and the
+generated codes need M to M+13 steps. In a tail step at phase phi the information
 bit is u(t) = parity(f AND TMASK(phi)) over the f present before the step,
 and the code bit is v(t) = f[0] as usual. After the last tail step f must be
 zero in every lane. A nonzero state sets ``term_fail`` in the frame's
@@ -262,6 +263,14 @@ wait, exactly, so the time stack can subtract it.
 A closing beat (after an output FIFO overflow) has TLAST and err set,
 TDATA zero and marker and sof clear. It carries no decoded step.
 
+The output FIFO counts every step written and not yet taken at decoded out,
+including the D_OUT stages. A data step is written only while fewer than
+out_fifo_depth - 1 entries are held, because one entry is kept for a
+closing beat. When a data step finds no room, it and the rest of its frame
+are dropped, and the closing beat is written in the first cycle in which
+fewer than out_fifo_depth entries are held. Steps of the next frame are
+written as usual once there is room, after the closing beat.
+
 Descriptors and completions
 ---------------------------
 
@@ -283,12 +292,25 @@ IRQ_STATUS when any of these holds:
 A frame is fresh when it is the first accepted on its path since reset or
 when the previous accepted frame was terminated. A chain is a fresh frame
 together with the continuous frames that follow it, and it ends with a
-terminated frame. At each fresh start the decoder samples DEC_CFG.ACTIVE and
-DEC_CFG.OFFSET, and the whole chain uses those values.
+terminated frame. When a fresh decoder descriptor is accepted, DEC_CFG.ACTIVE
+and DEC_CFG.OFFSET are sampled into it, and the whole chain uses those
+values. Continuous descriptors carry the values of their chain's fresh
+descriptor.
 
 Completion records leave in descriptor order. The record holds the tag, the
 status word, the step count (tail included) and, for the decoder, the
-corrected-bit and unsatisfied-check counts.
+corrected-bit and unsatisfied-check counts. An aborted record has valid,
+frame_err, aborted and terminated (from its descriptor) set, and all its
+other fields zero. A lost record has valid, frame_err, lost and terminated
+set and zero counts.
+
+Corrected bits are the decisions that differ from the sign of their
+received LLR (a zero LLR counts as bit 0), over every received LLR of the
+frame's data and tail steps. Punctured bits are not counted. Unsatisfied
+checks are the checks of the frame's own steps (data and tail) evaluated on
+the decisions of the chain, with known zeros before the chain start. After
+a broken chain (see ``erase``) the syndrome former restarts as at a fresh
+start.
 
 =====  ===============  =====================================================
 Bit    Status field     Set when
@@ -312,8 +334,12 @@ Registers
 
 All registers are 32 bits at word-aligned byte addresses. A write with WSTRB
 other than 0xF, a write to a read-only register and any access to an
-unlisted address return SLVERR and have no effect (reads return zero). Read
-and write channels are independent and take back-to-back transfers.
+unlisted address return SLVERR and have no effect (reads return zero). A
+read of a write-only register returns SLVERR and zero. Read and write
+channels are independent and take back-to-back transfers. A write takes
+effect at the rising edge at which its BVALID is first asserted, and a read
+returns the value present at the edge at which its RVALID is first
+asserted.
 
 ======  =================  ======  ===========  ================================
 Offset  Name               Access  Reset        Fields
@@ -363,10 +389,22 @@ Offset  Name               Access  Reset        Fields
 ======  =================  ======  ===========  ================================
 
 A write to DEC_CFG with ACTIVE of 0 or above num_proc, or OFFSET above 31,
-returns SLVERR and has no effect. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
+returns SLVERR and has no effect (bits above 12 are ignored, so only ACTIVE
+can be out of range). The queued-descriptor count of
+ENC_Q_STATUS and DEC_Q_STATUS counts accepted descriptors whose frame has
+not started (encoder: no step issued, decoder: not bound). A frame in
+flight holds its completion entry but no queue entry, and the queue is full
+when the count equals its depth. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
 no record is ready, and a pop with no ready record returns SLVERR. A write
 or a read of TBL_DATA increments the word index of TBL_ADDR afterwards,
-including on SLVERR.
+including on SLVERR, except after a write with WSTRB other than 0xF, which
+has no effect at all. A TBL_DATA read and write in the same cycle both use
+the old index, which then advances by two, and a TBL_ADDR write in that
+cycle wins over any increment. A read of a reserved table index returns
+zero with OKAY, and a write to one is refused and counted like a write to
+a locked slot. ENC_CMPL_W1 and the other record words read zero when no
+record is ready. The free-entries field of ENC_Q_STATUS and DEC_Q_STATUS
+reads cmpl_depth after reset.
 
 Interrupts and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,7 +488,10 @@ the oldest open decoder descriptor, Y:
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
 its last complete step, is flagged ``short_frame``, and is closed on decoded
-out with TLAST and err. No fill steps are issued. If the expected length is
+out with TLAST and err on its last decoded information step (no closing
+beat). A short frame with no information step produces no output beat. No
+fill steps are issued. A beat that carries at least one LLR dropped for
+want of a descriptor counts once in NO_DESC. If the expected length is
 reached first, the rest is dropped up to ``eof`` and the frame is flagged
 ``long_frame``. After a reset or a dropped beat the input drops data up to
 the next frame start.
@@ -473,8 +514,11 @@ taken, counting steps of all frames in order. The slot of step k is::
 
 Step k enters the decoder head at s(k) + D_RX. Steps of one chain whose
 slots are not consecutive leave a gap, which UNDERRUN counts once per gap.
-The wait field of the step starts at s(k) - a(k). A beat that arrives while
-the LLR buffer is full is dropped and counted as OVERRUN.
+The wait field of the step starts at s(k) - a(k).
+
+In cycle c the LLR buffer holds every beat taken before c that carries an
+LLR of a step whose slot is c or later. A beat that arrives while the
+buffer holds llr_buf_depth beats is dropped and counted as OVERRUN.
 
 Messages and schedule
 ~~~~~~~~~~~~~~~~~~~~~
@@ -513,15 +557,15 @@ it is written into the output FIFO::
 ===========  ======  ====================================================
 Constant     Value   Meaning
 ===========  ======  ====================================================
-D_RX         3       beat taken to head entry, for a step with s(k) = a(k)
+D_RX         5       beat taken to head entry, for a step with s(k) = a(k)
 L_HEAD       4       head entry to processor 0 input
-P_PROC       9       processor delay beyond m_max
+P_PROC       6       processor delay beyond m_max
 L_TAIL       4       last processor output to FIFO write
 D_OUT        2       FIFO write to decoded-out beat with the sink ready
 LAT_ENC      4       encoder latency
 ===========  ======  ====================================================
 
-At the defaults L = 4 + 12 x 137 + 4 = 1652 cycles. L and every marker's
+At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles. L and every marker's
 delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half

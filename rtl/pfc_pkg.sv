@@ -48,7 +48,6 @@ package pfc_pkg;
   localparam int unsigned MSG_W = 8;    // decoder message
   localparam int unsigned OFS_W = 5;    // min-sum offset
   localparam int unsigned WAIT_W = 12;  // decoded-out wait field
-  localparam int unsigned STAT_W = 12;  // completion status
   localparam int unsigned TAIL_W = 9;   // tail length
   localparam int unsigned PERIOD_W = 7; // period count kept modulo 128
 
@@ -148,9 +147,9 @@ package pfc_pkg;
   } pfc_events_t;
 
   // TIMING CONSTANTS OF THE SPECIFICATION
-  localparam int unsigned D_RX = 3;     // LLR beat to head entry
+  localparam int unsigned D_RX = 5;     // LLR beat to head entry
   localparam int unsigned L_HEAD = 4;   // head entry to processor 0
-  localparam int unsigned P_PROC = 9;   // processor delay beyond m_max
+  localparam int unsigned P_PROC = 6;   // processor delay beyond m_max
   localparam int unsigned L_TAIL = 4;   // last processor to FIFO write
   localparam int unsigned D_OUT = 2;    // FIFO write to decoded beat
   localparam int unsigned LAT_ENC = 4;  // info beat to coded beat
@@ -165,6 +164,8 @@ package pfc_pkg;
   endfunction
 
   // INTERFACE TYPES
+  // verilator lint_off DECLFILENAME
+  // The type class belongs with the package it parameterizes.
   class pfc_types #(
       pfc_cfg_t CFG = PFC_CFG_DEFAULT
   );
@@ -270,5 +271,6 @@ package pfc_pkg;
       lane_llr_t  llr_v;
     } dec_step_t;
   endclass
+  // verilator lint_on DECLFILENAME
 
 endpackage

@@ -1,0 +1,1 @@
+dv/unit/pfc_bank/tb_pfc_bank.sv

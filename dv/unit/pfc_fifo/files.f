@@ -1,0 +1,1 @@
+dv/unit/pfc_fifo/tb_pfc_fifo.sv

@@ -1,0 +1,1 @@
+dv/unit/pfc_regs/tb_pfc_regs.sv

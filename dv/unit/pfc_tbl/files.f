@@ -1,0 +1,1 @@
+dv/unit/pfc_tbl/tb_pfc_tbl.sv

@@ -1,0 +1,153 @@
+// Two-port RAM with one write and one read port, read data one cycle later.
+module pfc_ram_1r1w #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] waddr,
+    input  logic [        WIDTH-1:0] wdata,
+    input  logic                     re,
+    input  logic [$clog2(DEPTH)-1:0] raddr,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+`ifdef PFC_ASAP7_MACROS
+  localparam int unsigned FLOP_LIMIT = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_LIMIT;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (!USE_MACRO) begin : g_model
+
+    // BEHAVIORAL ARRAY
+    // Both ports sample the array at the same edge, so a read of the word
+    // being written returns the old data.
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+
+  end else begin : g_macro
+
+    // MACRO SHAPE
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0] macro_waddr;
+    logic [MACRO_ADDR_W-1:0] macro_raddr;
+    logic [ROW_W-1:0] wrow_sel;
+    logic [ROW_W-1:0] rrow_sel;
+    logic [PADDED_W-1:0] wdata_padded;
+    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    // verilator lint_off UNUSEDSIGNAL
+    // The last column of tiles can be wider than the data.
+    logic [PADDED_W-1:0] rdata_padded;
+    // verilator lint_on UNUSEDSIGNAL
+    logic read_q;
+    logic [ROW_W-1:0] row_q;
+    logic [WIDTH-1:0] rdata_hold_q;
+
+    // ADDRESS SPLIT
+    if (ROWS > 1) begin : g_rows
+      assign macro_waddr = waddr[MACRO_ADDR_W-1:0];
+      assign macro_raddr = raddr[MACRO_ADDR_W-1:0];
+      assign wrow_sel = waddr[ADDR_W-1:MACRO_ADDR_W];
+      assign rrow_sel = raddr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign macro_waddr = MACRO_ADDR_W'(waddr);
+      assign macro_raddr = MACRO_ADDR_W'(raddr);
+      assign wrow_sel = '0;
+      assign rrow_sel = '0;
+    end
+
+    assign wdata_padded = PADDED_W'(wdata);
+
+    // TILES
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+      assign row_we = we && (wrow_sel == ROW_W'(row));
+      assign row_re = re && (rrow_sel == ROW_W'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        logic [MACRO_WIDTH-1:0] tile_wdata;
+        logic [MACRO_WIDTH-1:0] tile_rdata;
+        assign tile_wdata = wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+
+        if (MACRO_DEPTH == 32) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata)
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata)
+          );
+        end
+      end
+    end
+
+    // READ HOLD
+    // The macro output is unknown after a cycle without a read, so the last
+    // read word is kept in flops.
+    always_ff @(posedge clk) begin
+      read_q <= re;
+      if (re) begin
+        row_q <= rrow_sel;
+      end
+      if (read_q) begin
+        rdata_hold_q <= rdata_padded[WIDTH-1:0];
+      end
+    end
+
+    assign rdata_padded = row_rdata[row_q];
+    assign rdata = read_q ? rdata_padded[WIDTH-1:0] : rdata_hold_q;
+
+  end
+
+endmodule
