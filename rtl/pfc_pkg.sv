@@ -28,6 +28,8 @@ package pfc_pkg;
       out_fifo_depth: 64
   };
 
+  // verilator lint_off UNUSEDPARAM
+  // Used by the layout build only.
   localparam pfc_cfg_t PFC_CFG_PNR = '{
       lanes: 4,
       num_proc: 2,
@@ -40,6 +42,7 @@ package pfc_pkg;
       llr_buf_depth: 16,
       out_fifo_depth: 64
   };
+  // verilator lint_on UNUSEDPARAM
 
   // FIXED WIDTHS
   localparam int unsigned LEN_W = 24;   // frame length in information steps
@@ -154,9 +157,12 @@ package pfc_pkg;
   localparam int unsigned D_OUT = 2;    // FIFO write to decoded beat
   localparam int unsigned LAT_ENC = 4;  // info beat to coded beat
 
+  // Only num_proc and m_max set the latency.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned dec_latency(input pfc_cfg_t cfg);
     return L_HEAD + cfg.num_proc * (cfg.m_max + P_PROC) + L_TAIL;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // WIDTHS DERIVED FROM THE CONFIGURATION
   function automatic int unsigned clog2_min1(input int unsigned value);

@@ -1,0 +1,8 @@
+rtl/pfc_pkg.sv
+rtl/pfc_len_mod.sv
+rtl/pfc_desc_q.sv
+rtl/pfc_cmpl_q.sv
+rtl/pfc_step_ctx.sv
+rtl/pfc_sched_enc.sv
+rtl/pfc_sched_dec.sv
+rtl/pfc_sched.sv

@@ -1,0 +1,231 @@
+// In-order completion queue of one path, with entries reserved at accept and completed by index.
+module pfc_cmpl_q #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+    parameter type cmpl_t = pfc_pkg::pfc_types#(CFG)::cmpl_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort_pending, // path soft reset, completes every pending entry
+
+    // Reservation at descriptor accept
+    input logic reserve_valid,
+    input logic [pfc_pkg::TAG_W-1:0] reserve_tag,
+    input logic reserve_term,
+    input logic reserve_slot,
+    output logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] reserve_record,
+    output logic full,
+    output logic [7:0] free,
+
+    // Flags and step count noted before completion
+    input logic note_valid,
+    input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] note_record,
+    input pfc_pkg::pfc_status_t note_status,
+    input logic [31:0] note_steps,
+
+    // Completion with statistics
+    input logic done_valid,
+    input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] done_record,
+    input pfc_pkg::pfc_status_t done_status,
+    input logic done_stats_valid,  // steps and counts below replace the noted ones
+    input logic [31:0] done_steps,
+    input logic [31:0] done_corrected,
+    input logic [31:0] done_unsat,
+
+    // Completion with status only (lost descriptors)
+    input logic drop_valid,
+    input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] drop_record,
+    input pfc_pkg::pfc_status_t drop_status,
+
+    // Host side
+    output cmpl_t head,
+    output logic  head_ready,
+    input  logic  pop,
+
+    output logic [1:0] slot_busy,  // pending entries per slot
+    output logic completed  // one pulse per record made complete
+);
+
+  localparam int unsigned DEPTH = CFG.cmpl_depth;
+  localparam int unsigned RECORD_W = pfc_pkg::pfc_types#(CFG)::RECORD_W;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned BACKLOG_W = $clog2(2 * DEPTH + 1);
+  localparam logic [RECORD_W-1:0] LAST_INDEX = RECORD_W'(DEPTH - 1);
+
+  // STORAGE
+  logic [DEPTH-1:0] pending;  // reserved and not complete
+  logic [DEPTH-1:0] complete;
+  logic [DEPTH-1:0] entry_slot;
+  logic [DEPTH-1:0] entry_term;
+  logic [DEPTH-1:0][pfc_pkg::TAG_W-1:0] entry_tag;
+  pfc_pkg::pfc_status_t [DEPTH-1:0] entry_status;
+  logic [DEPTH-1:0][31:0] entry_steps;
+  logic [DEPTH-1:0][31:0] entry_corrected;
+  logic [DEPTH-1:0][31:0] entry_unsat;
+
+  logic [RECORD_W-1:0] head_index;
+  logic [RECORD_W-1:0] tail_index;
+  logic [COUNT_W-1:0] count;
+  logic [BACKLOG_W-1:0] backlog;  // completions not yet pulsed
+
+  logic pop_accept;
+  logic [DEPTH-1:0] done_hit;
+  logic [DEPTH-1:0] drop_hit;
+  logic [DEPTH-1:0] abort_hit;
+  logic [DEPTH-1:0] completing;
+  logic [BACKLOG_W-1:0] completed_now;
+
+  assign full = (count == COUNT_W'(DEPTH));
+  assign free = 8'(COUNT_W'(DEPTH) - count);
+  assign reserve_record = tail_index;
+  assign pop_accept = pop && head_ready;
+
+  // Late reports for entries no longer pending are ignored, so a report racing a soft reset
+  // cannot complete a record twice.
+  always_comb begin
+    done_hit = '0;
+    drop_hit = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      done_hit[i] = done_valid && (done_record == RECORD_W'(i)) && pending[i];
+      drop_hit[i] = drop_valid && (drop_record == RECORD_W'(i)) && pending[i] && !done_hit[i];
+    end
+    abort_hit = abort_pending ? (pending & ~done_hit & ~drop_hit) : '0;
+  end
+
+  assign completing = done_hit | drop_hit | abort_hit;
+
+  always_comb begin
+    completed_now = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      completed_now = completed_now + BACKLOG_W'(completing[i]);
+    end
+  end
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_index <= '0;
+      tail_index <= '0;
+      count <= '0;
+      backlog <= '0;
+    end else begin
+      if (reserve_valid) begin
+        tail_index <= (tail_index == LAST_INDEX) ? '0 : tail_index + 1'b1;
+      end
+      if (pop_accept) begin
+        head_index <= (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
+      end
+      count   <= count + COUNT_W'(reserve_valid) - COUNT_W'(pop_accept);
+      backlog <= backlog + completed_now - BACKLOG_W'(backlog != '0);
+    end
+  end
+
+  assign completed = (backlog != '0);
+
+  // ENTRY STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+      complete <= '0;
+      entry_slot <= '0;
+      entry_term <= '0;
+      entry_tag <= '0;
+      entry_status <= '0;
+      entry_steps <= '0;
+      entry_corrected <= '0;
+      entry_unsat <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (reserve_valid && tail_index == RECORD_W'(i)) begin
+          pending[i] <= 1'b1;
+          complete[i] <= 1'b0;
+          entry_slot[i] <= reserve_slot;
+          entry_term[i] <= reserve_term;
+          entry_tag[i] <= reserve_tag;
+          entry_status[i] <= '0;
+          entry_steps[i] <= '0;
+          entry_corrected[i] <= '0;
+          entry_unsat[i] <= '0;
+        end else begin
+          if (note_valid && note_record == RECORD_W'(i) && pending[i]) begin
+            entry_status[i] <= entry_status[i] | note_status;
+            entry_steps[i]  <= note_steps;
+          end
+          if (done_hit[i]) begin
+            pending[i] <= 1'b0;
+            complete[i] <= 1'b1;
+            entry_status[i] <= entry_status[i] | done_status;
+            if (done_stats_valid) begin
+              entry_steps[i] <= done_steps;
+              entry_corrected[i] <= done_corrected;
+              entry_unsat[i] <= done_unsat;
+            end
+          end else if (drop_hit[i]) begin
+            pending[i] <= 1'b0;
+            complete[i] <= 1'b1;
+            entry_status[i] <= entry_status[i] | drop_status;
+            entry_steps[i] <= '0;
+          end else if (abort_hit[i]) begin
+            pending[i] <= 1'b0;
+            complete[i] <= 1'b1;
+            entry_status[i].aborted <= 1'b1;
+          end
+          if (pop_accept && head_index == RECORD_W'(i)) begin
+            complete[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // HEAD RECORD
+  always_comb begin
+    pfc_pkg::pfc_status_t status;
+    status = entry_status[head_index];
+    status.valid = 1'b1;
+    status.terminated = entry_term[head_index];
+    status.frame_err = status.short_frame | status.long_frame | status.term_fail |
+        status.aborted | status.ofifo_overflow | status.lost | status.overrun |
+        status.underrun | status.bank_conflict;
+    head = '0;
+    head.tag = entry_tag[head_index];
+    head.status = status;
+    head.steps = entry_steps[head_index];
+    head.corrected = entry_corrected[head_index];
+    head.unsat = entry_unsat[head_index];
+  end
+  assign head_ready = (count != '0) && complete[head_index];
+
+  always_comb begin
+    slot_busy = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (pending[i]) begin
+        slot_busy[entry_slot[i]] = 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic assert_off;
+  assign assert_off = !rst_n;
+
+  a_reserve_space :
+  assert property (@(posedge clk) disable iff (assert_off) reserve_valid |-> !full);
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (assert_off) pop |-> head_ready);
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (assert_off || abort_pending)
+    done_valid |-> pending[done_record]);
+  a_drop_pending :
+  assert property (@(posedge clk) disable iff (assert_off || abort_pending)
+    drop_valid |-> pending[drop_record]);
+  a_two_reports :
+  assert property (@(posedge clk) disable iff (assert_off)
+    done_valid && drop_valid |-> done_record != drop_record);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (assert_off) count <= COUNT_W'(DEPTH));
+  a_pending_complete :
+  assert property (@(posedge clk) disable iff (assert_off) (pending & complete) == '0);
+`endif
+
+endmodule

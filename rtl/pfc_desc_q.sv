@@ -1,0 +1,161 @@
+// Descriptor queue of one path, holding each entry until its length remainder is known.
+module pfc_desc_q #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+    parameter int unsigned DEPTH = 8,
+    parameter type desc_t = pfc_pkg::pfc_types#(CFG)::desc_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Push side
+    input logic push_valid,
+    input desc_t push_desc,
+    input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] push_record,
+    input logic push_fresh,
+    input logic [pfc_pkg::pfc_types#(CFG)::T_W-1:0] push_period_len,
+    output logic full,
+    output logic [7:0] level,
+
+    // Head
+    output logic head_valid,
+    output desc_t head_desc,
+    output logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] head_record,
+    output logic head_fresh,
+    output logic [pfc_pkg::pfc_types#(CFG)::T_W-1:0] head_period_len,
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] head_len_mod,
+    output logic [pfc_pkg::PERIOD_W-1:0] head_len_periods,
+    input logic pop
+);
+
+  localparam int unsigned RECORD_W = pfc_pkg::pfc_types#(CFG)::RECORD_W;
+  localparam int unsigned T_W = pfc_pkg::pfc_types#(CFG)::T_W;
+  localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
+  localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
+  localparam int unsigned INDEX_W = pfc_pkg::clog2_min1(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
+
+  // STORAGE
+  desc_t [DEPTH-1:0] entry_desc;
+  logic [DEPTH-1:0][RECORD_W-1:0] entry_record;
+  logic [DEPTH-1:0] entry_fresh;
+  logic [DEPTH-1:0][T_W-1:0] entry_period_len;
+  logic [DEPTH-1:0][PHASE_W-1:0] entry_len_mod;
+  logic [DEPTH-1:0][PERIOD_W-1:0] entry_len_periods;
+  logic [DEPTH-1:0] entry_ready;  // remainder written back
+
+  logic [INDEX_W-1:0] head_index;
+  logic [INDEX_W-1:0] tail_index;
+  logic [COUNT_W-1:0] count;
+
+  logic mod_valid;
+  logic [INDEX_W-1:0] mod_index;
+  logic [PHASE_W-1:0] mod_len_mod;
+  logic [PERIOD_W-1:0] mod_len_periods;
+  logic push_accept;
+  logic pop_accept;
+
+  assign full = (count == COUNT_W'(DEPTH));
+  assign level = 8'(count);
+  assign push_accept = push_valid && !full;
+  assign pop_accept = pop && head_valid;
+
+  // REMAINDER
+  pfc_len_mod #(
+      .CFG(CFG),
+      .INDEX_W(INDEX_W)
+  ) u_len_mod (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(push_accept),
+      .in_length(push_desc.length),
+      .in_period_len(push_period_len),
+      .in_index(tail_index),
+      .out_valid(mod_valid),
+      .out_index(mod_index),
+      .out_len_mod(mod_len_mod),
+      .out_len_periods(mod_len_periods)
+  );
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_index <= '0;
+      tail_index <= '0;
+      count <= '0;
+    end else if (clear) begin
+      head_index <= '0;
+      tail_index <= '0;
+      count <= '0;
+    end else begin
+      if (push_accept) begin
+        tail_index <= (tail_index == LAST_INDEX) ? '0 : tail_index + 1'b1;
+      end
+      if (pop_accept) begin
+        head_index <= (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
+      end
+      count <= count + COUNT_W'(push_accept) - COUNT_W'(pop_accept);
+    end
+  end
+
+  // ENTRIES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_ready <= '0;
+    end else if (clear) begin
+      entry_ready <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push_accept && tail_index == INDEX_W'(i)) begin
+          entry_ready[i] <= 1'b0;
+        end else if (mod_valid && mod_index == INDEX_W'(i)) begin
+          entry_ready[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push_accept && tail_index == INDEX_W'(i)) begin
+        entry_desc[i] <= push_desc;
+        entry_record[i] <= push_record;
+        entry_fresh[i] <= push_fresh;
+        entry_period_len[i] <= push_period_len;
+      end
+      if (mod_valid && mod_index == INDEX_W'(i)) begin
+        entry_len_mod[i] <= mod_len_mod;
+        entry_len_periods[i] <= mod_len_periods;
+      end
+    end
+  end
+
+  // HEAD
+  assign head_valid = (count != '0) && entry_ready[head_index];
+  assign head_desc = entry_desc[head_index];
+  assign head_record = entry_record[head_index];
+  assign head_fresh = entry_fresh[head_index];
+  assign head_period_len = entry_period_len[head_index];
+  assign head_len_mod = entry_len_mod[head_index];
+  assign head_len_periods = entry_len_periods[head_index];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic assert_off;
+  assign assert_off = !rst_n;
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (assert_off) push_valid |-> !full);
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (assert_off) pop |-> head_valid);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (assert_off) count <= COUNT_W'(DEPTH));
+  // A remainder comes back only for an entry still waiting in the queue.
+  a_mod_target :
+  assert property (@(posedge clk) disable iff (assert_off || clear)
+    mod_valid |-> !entry_ready[mod_index]);
+`endif
+
+endmodule
