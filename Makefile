@@ -11,6 +11,9 @@ SEED ?= 1
 
 RTL_F := rtl/pfc.f
 TOPS := pfc_top pfc_top_layout
+# Simulation builds of testbenches waive the unused and file-name warnings,
+# because testbench code exercises parts of every struct. make lint runs -Wall
+# on the shipped RTL without these waivers.
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -34,7 +37,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOPS); do \
 	  echo "elab: yosys $$top"; \
-	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang -f $(RTL_F) --top $$top; hierarchy -top $$top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
+	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang --ignore-assertions -f $(RTL_F) --top $$top; hierarchy -top $$top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
 	    > /dev/null || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
 	done
 
@@ -45,7 +48,7 @@ unit:
 $(BUILD)/unit/%/pass: FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
-	  $$(cat dv/unit/$*/rtl.f 2>/dev/null) $$(cat dv/unit/$*/files.f 2>/dev/null) dv/unit/$*/tb_$*.sv \
+	  $$(cat dv/unit/$*/rtl.f dv/unit/$*/files.f 2>/dev/null | grep -vx dv/unit/$*/tb_$*.sv) dv/unit/$*/tb_$*.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL build tb_$*"; tail -20 $(BUILD)/unit/$*/build.log; exit 1; }
 	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) > run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" run.log; then echo "PASS tb_$*"; touch pass; \
@@ -64,8 +67,15 @@ unit-tests:
 py-tests:
 	@$(PYTHON) dv/scripts/check_regs_header.py
 	@$(PYTHON) dv/tests/test_tables.py
+	@$(PYTHON) dv/tests/test_model.py
 
-test: unit-tests py-tests
+# TOP-LEVEL TESTS
+TOP_NEEDS ?= enc
+top-tests:
+	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) \
+	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+
+test: unit-tests py-tests top-tests
 
 clean:
 	rm -rf $(BUILD)

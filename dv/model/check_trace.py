@@ -1,0 +1,477 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pfc_model as pm  # noqa: E402
+
+ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTALL": 4, "CODED": 5, "LLR": 6, "DEC": 7, "DSTALL": 8,
+         "AXWC": 9, "IRQ": 10, "EV": 11}
+
+
+class Mismatch(Exception):
+    pass
+
+
+def read_args(folder):
+    path = os.path.join(folder, "args")
+    plus = {}
+    if os.path.exists(path):
+        for word in open(path).read().split():
+            if word.startswith("+"):
+                key, _, value = word[1:].partition("=")
+                plus[key] = value
+    return plus
+
+
+def read_stream(path):
+    beats = []
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.split("#")[0].split()
+            if len(line) >= 4:
+                beats.append((int(line[0]), int(line[1], 16), int(line[2], 16), int(line[3], 16)))
+    return beats
+
+
+def read_trace(path):
+    events = []
+    for number, line in enumerate(open(path)):
+        parts = line.split()
+        if len(parts) < 2:
+            continue
+        cycle, kind = int(parts[0]), parts[1]
+        fields = [int(x, 16) for x in parts[2:]]
+        if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
+            # Setting a soft reset takes effect after the data transfers of the B cycle, a release before.
+            kind = "AXWC"
+        events.append((cycle, ORDER.get(kind, 12), number, kind, fields))
+    events.sort()
+    return events
+
+
+unpack_user = pm.unpack_packed_user
+
+
+class Checker:
+    def __init__(self, folder, trace, cfg):
+        self.name = os.path.basename(os.path.normpath(folder))
+        self.folder = folder
+        self.cfg = cfg
+        self.plus = read_args(folder)
+        self.seed = self.plus.get("SEED", self.plus.get("verilator+seed", "?"))
+        self.trace = read_trace(trace)
+        self.enc = pm.EncoderPath(cfg)
+        self.dec = pm.DecoderPath(cfg)
+        self.regs = pm.Registers(cfg, [self.enc, self.dec])
+        self.deferred = []
+        self.cstall = set()
+        self.dstall = set()
+        self.resets = []
+        self.coded_beats = 0
+        self.dec_beats = 0
+        self.latency_checked = 0
+        self.latency_checked_dec = 0
+        self.clean_checked = 0
+        self.sent = {}  # tag -> information bits of every coded frame with that tag, by step
+        self.stats = {}
+
+    def fail(self, cycle, what, expected, got):
+        raise Mismatch(f"{self.name} seed {self.seed} cycle {cycle}: {what}: expected {expected}, got {got}")
+
+    def defer(self, cycle, what, check):
+        self.deferred.append((cycle, what, check))
+
+    # host
+    def on_axw(self, cycle, addr, data, resp):
+        result = self.regs.write(cycle, addr, data)
+        if isinstance(result, tuple):
+            _, on_okay, on_error = result
+            (on_okay if resp == pm.OKAY else on_error)()
+            return
+        if result != resp:
+            self.fail(cycle, f"write {addr:03x} <- {data:08x} response", result, resp)
+
+    def on_axr(self, cycle, addr, data, resp):
+        regs, cfg = self.regs, self.cfg
+        exact = {pm.ID: pm.ID_VALUE, pm.VERSION: pm.VERSION_VALUE, pm.BUILD0: cfg.build0, pm.BUILD1: cfg.build1,
+                 pm.LAT_DEC: cfg.dec_latency, pm.LAT_DEC_PORT_REG: cfg.lat_dec_port, pm.LAT_ENC_REG: pm.LAT_ENC,
+                 pm.CTRL: regs.ctrl, pm.DEC_CFG: regs.active | regs.offset << 8, pm.IRQ_ENABLE: regs.irq_enable,
+                 pm.ENC_DESC_LEN: regs.desc_len[0], pm.DEC_DESC_LEN: regs.desc_len[1], pm.TBL_ADDR: regs.tbl_addr}
+        what = f"read {addr:03x}"
+        if addr in exact:
+            if (data, resp) != (exact[addr], pm.OKAY):
+                self.fail(cycle, what, f"{exact[addr]:08x}/{pm.OKAY}", f"{data:08x}/{resp}")
+            return
+        if addr == pm.TBL_DATA:
+            value, expected_resp = regs.tbl_read()
+            if expected_resp is None:
+                if data != 0:
+                    self.fail(cycle, what + " (reserved index)", "00000000", f"{data:08x}")
+            elif (data, resp) != (value, expected_resp):
+                self.fail(cycle, what, f"{value:08x}/{expected_resp}", f"{data:08x}/{resp}")
+            return
+        if resp != pm.OKAY and addr not in (pm.ENC_DESC_PUSH, pm.DEC_DESC_PUSH, pm.ENC_CMPL_POP,
+                                            pm.DEC_CMPL_POP, pm.TBL_COMMIT):
+            if self.readable(addr):
+                self.fail(cycle, what + " response", pm.OKAY, resp)
+        if not self.readable(addr):
+            if data != 0 or (resp != pm.SLVERR and addr not in (pm.ENC_DESC_PUSH, pm.DEC_DESC_PUSH,
+                                                                pm.ENC_CMPL_POP, pm.DEC_CMPL_POP, pm.TBL_COMMIT)):
+                self.fail(cycle, what + " (unlisted)", "00000000/2", f"{data:08x}/{resp}")
+            return
+        if pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT:
+            index = (addr - pm.COUNTERS) // 4
+            log = regs.counters[index]
+            self.defer(cycle, what + f" (counter {index})",
+                       lambda log=log: self.window_check(log, cycle, data, 0xFFFFFFFF))
+            return
+        if addr == pm.IRQ_STATUS:
+            def irq_check(irq=regs.irq):
+                for bit in range(pm.IRQ_W):
+                    low, high = irq[bit].window(cycle, 8)
+                    if (data >> bit) & 1 not in {int(low > 0), int(high > 0)}:
+                        return False, f"bit {bit} = {int(high > 0)}", f"{data:08x}"
+                return True, None, None
+            self.defer(cycle, what + " (IRQ_STATUS)", irq_check)
+            return
+        if addr in (pm.ENC_Q_STATUS, pm.DEC_Q_STATUS):
+            path_index = int(addr == pm.DEC_Q_STATUS)
+            path = regs.paths[path_index]
+            free = cfg.cmpl_depth - regs.reserved[path_index]
+            if (data >> 8) & 0xFF != free:
+                self.fail(cycle, what + " free completion entries", free, (data >> 8) & 0xFF)
+            head = path.head_record()
+            if path_index:
+                queued = path.queued(cycle)
+                if data & 0xFF not in queued:
+                    self.fail(cycle, what + " queued descriptors", "/".join(map(str, sorted(queued))), data & 0xFF)
+                self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
+                return
+            ready = head is not None and head.done_cycle is not None
+            settled = head is None or head.done_cycle is None or head.done_cycle < cycle - 8
+            if settled and (data >> 16) & 1 != int(ready):
+                self.fail(cycle, what + " head ready", int(ready), (data >> 16) & 1)
+            if not path.pending() and data & 0xFF:
+                self.fail(cycle, what + " queued descriptors", 0, data & 0xFF)
+            return
+        if addr in (pm.ENC_CMPL_W0, pm.ENC_CMPL_W1, pm.DEC_CMPL_W0, pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3):
+            path_index = int(addr >= pm.DEC_CMPL_W0)
+            word = (addr - (pm.DEC_CMPL_W0 if path_index else pm.ENC_CMPL_W0)) // 4
+            head = regs.paths[path_index].head_record()
+            if path_index:
+                self.defer(cycle, what, lambda head=head: self.dec_record_check(head, cycle, word, data))
+                return
+            if head is None or head.done_cycle is None:
+                if word == 0 and data != 0:
+                    self.fail(cycle, what + " with no record ready", "00000000", f"{data:08x}")
+                return
+            if head.done_cycle >= cycle - 8:
+                return
+            self.defer(cycle, what + f" (record tag {head.desc.tag:04x})",
+                       lambda head=head: self.record_check(head, word, data))
+            return
+        if addr == pm.TBL_STATUS:
+            expected = regs.slot_valid[0] | regs.slot_valid[1] << 1 | regs.slot_gen[0] << 8 | regs.slot_gen[1] << 16
+            mask = 0xFFFF03
+            for slot in (0, 1):
+                busy = regs.slot_busy(slot, cycle)
+                if busy is not None:
+                    expected |= int(busy) << (2 + slot)
+                    mask |= 1 << (2 + slot)
+            if data & mask != expected:
+                self.fail(cycle, what + " (TBL_STATUS)", f"{expected:08x}", f"{data & mask:08x}")
+            return
+
+    def readable(self, addr):
+        return (addr in (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE,
+                         pm.LAT_DEC, pm.LAT_DEC_PORT_REG, pm.LAT_ENC_REG, pm.ENC_DESC_LEN, pm.ENC_Q_STATUS,
+                         pm.ENC_CMPL_W0, pm.ENC_CMPL_W1, pm.DEC_DESC_LEN, pm.DEC_Q_STATUS, pm.DEC_CMPL_W0,
+                         pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3, pm.TBL_ADDR, pm.TBL_DATA, pm.TBL_STATUS)
+                or pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT)
+
+    def window_check(self, log, cycle, data, mask):
+        low, high = log.window(cycle, 8)
+        if low != high:
+            return low <= data <= high, f"{low}..{high}", data
+        return data == low & mask, low & mask, data
+
+    def record_check(self, record, word, data):
+        words = record.words()
+        expected = words[word]
+        mask = 0xFFFFFFFF
+        if record.status & pm.ST_ABORTED and word == 0:
+            # An aborted record may show its tag or zero.
+            mask = 0xFFF if data >> 16 == 0 else mask
+        return (data & mask) == (expected & mask), f"{expected & mask:08x}", f"{data & mask:08x}"
+
+    @staticmethod
+    def ready_state(record, cycle):
+        """1 complete, 0 not yet, None too close to the completion to tell."""
+        if record is None or record.done_cycle is None or cycle < record.done_cycle - 2:
+            return 0
+        late = record.done_late if record.done_late is not None else record.done_cycle
+        return 1 if cycle > late + 8 else None
+
+    def ready_check(self, record, cycle, got):
+        expected = self.ready_state(record, cycle)
+        if expected is None or expected == got:
+            return True, None, None
+        tag = f" (record tag {record.desc.tag:04x})" if record else ""
+        return False, f"{expected}{tag}", got
+
+    def dec_record_check(self, record, cycle, word, data):
+        state = self.ready_state(record, cycle)
+        if state is None:
+            return True, None, None
+        if state == 0:
+            return word != 0 or data == 0, "00000000 (no record ready)", f"{data:08x}"
+        ok, expected, got = self.record_check(record, word, data)
+        return ok, f"{expected} (record tag {record.desc.tag:04x})", got
+
+    # encoder
+    def on_info(self, cycle, tdata, tuser, tlast):
+        if self.enc.in_reset:
+            self.fail(cycle, "information beat taken in encoder soft reset", "none", "beat")
+        try:
+            self.enc.info(cycle, tdata, tuser, tlast)
+        except pm.ModelError as error:
+            self.fail(cycle, str(error), "no beat", f"INFO {tdata:x}")
+
+    def on_coded(self, cycle, tdata, tuser, tlast):
+        cfg = self.cfg
+        if self.enc.in_reset:
+            self.fail(cycle, "coded beat in encoder soft reset", "none", "beat")
+        user = unpack_user(tuser)
+        count = 1 if user["partial"] else 2
+        if user["partial"] and (user["sof"][1] or user["eof"][1] or user["mrk"][1] or user["tag"][1]):
+            self.fail(cycle, "partial beat with flags in half 1", 0, f"tuser {tuser:010x}")
+        if tlast != (user["eof"][0] | user["eof"][1]):
+            self.fail(cycle, "TLAST against eof", user["eof"][0] | user["eof"][1], tlast)
+        last_half = None
+        for h in range(count):
+            if not self.enc.halves:
+                self.fail(cycle, f"coded half {h} with no step behind it", "nothing", f"{tdata:x}")
+            half = self.enc.halves.pop(0)
+            data = (tdata >> (h * cfg.lanes)) & cfg.lane_mask
+            got = (data, user["sof"][h], user["eof"][h], user["mrk"][h], user["tag"][h])
+            want = (half.data, half.sof, half.eof, half.mrk, half.tag if half.sof else 0)
+            if got != want:
+                desc = half.record.desc
+                self.fail(cycle, f"coded half {h} (frame tag {desc.tag:04x} step {half.step})",
+                          "data %x sof %d eof %d mrk %d tag %x" % want, "data %x sof %d eof %d mrk %d tag %x" % got)
+            self.enc.half_taken(cycle, half)
+            if half.first:
+                if half.step == 0:
+                    self.sent.setdefault(half.record.desc.tag, []).append({})
+                self.sent[half.record.desc.tag][-1][half.step] = half.data
+            last_half = half
+        self.coded_beats += 1
+
+        # latency of a beat completed by an information step
+        if last_half.info_cycle is not None:
+            start = last_half.info_cycle
+            if not any(c in self.cstall for c in range(start, cycle)):
+                self.latency_checked += 1
+                if cycle - start != pm.LAT_ENC:
+                    self.fail(cycle, f"encoder latency from the info beat at {start}", pm.LAT_ENC, cycle - start)
+
+        # flush only when the next step is not ready
+        if user["partial"] and self.enc.halves:
+            shown = cycle
+            while shown - 1 in self.cstall:
+                shown -= 1
+            following = self.enc.halves[0]
+            if following.info_cycle is not None and following.info_cycle + pm.LAT_ENC <= shown:
+                self.fail(cycle, "partial beat flushed while the next step was ready",
+                          f"next step from info beat at {following.info_cycle}", "partial beat")
+
+    def throughput(self):
+        """INFO handshakes follow each other with no idle step other than tails and fill."""
+        if self.plus.get("INFO_GAP_PCT", "0") not in ("0", ""):
+            return
+        beats = read_stream(os.path.join(self.folder, "info.txt"))
+        log = self.enc.info_log
+        if len(log) != len(beats):
+            return
+        checked = 0
+        for i in range(1, len(log)):
+            entry, before = log[i], log[i - 1]
+            offer = before["cycle"] + 1 + beats[i][0]
+            ready = max(offer, before["cycle"] + 1 + entry["nondata"])
+            if entry["irregular"] or entry["push"] is None or entry["push"] >= ready - 8:
+                continue
+            if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.cstall):
+                continue
+            if any(before["cycle"] - 16 <= c <= entry["cycle"] for c in self.resets):
+                continue
+            checked += 1
+            if entry["cycle"] != ready:
+                self.fail(entry["cycle"], f"info beat {i} handshake (previous at {before['cycle']}, "
+                          f"{entry['nondata']} tail or fill steps between)", ready, entry["cycle"])
+        self.stats["throughput_checked"] = checked
+
+    # resets
+    def on_rst(self, cycle, level):
+        self.resets.append(cycle)
+        if level == 0:
+            self.enc.hard_reset(cycle)
+            self.dec.hard_reset(cycle)
+            self.regs.reset(cycle)
+        else:
+            self.dec.rst_release(cycle)
+
+    # decoder
+    def describe_step(self, step):
+        if step is None:
+            return "none"
+        frame = step.frame if hasattr(step, "frame") else step
+        if hasattr(step, "frame"):
+            return f"frame tag {frame.desc.tag:04x} step {step.index}, last LLR at {step.arrival}, slot {step.slot}"
+        return f"closing beat of frame tag {frame.desc.tag:04x}"
+
+    def check_clean(self):
+        used = {}
+        for frame in self.dec.frames:
+            tag = frame.desc.tag
+            copies = self.sent.get(tag, [])
+            index = used.get(tag, 0)
+            used[tag] = index + 1
+            if index >= len(copies):
+                continue
+            sent = copies[index]
+            for step in frame.steps:
+                if step.index in sent and pm.pack_bits(step.hard_u) != sent[step.index]:
+                    self.fail(step.slot, f"clean loopback: model decision of {self.describe_step(step)}",
+                              f"{sent[step.index]:x} as sent", f"{pm.pack_bits(step.hard_u):x}")
+            record = frame.record
+            if frame.end_cycle is not None and not record.status & pm.ST_ERRORS and (record.corrected or record.unsat):
+                self.fail(record.done_cycle, f"clean loopback: model record of frame tag {tag:04x}",
+                          "0 corrected, 0 unsatisfied", f"{record.corrected}, {record.unsat}")
+            self.clean_checked += 1
+
+    def check_decoded(self):
+        expected = self.dec.expected
+        got = self.dec.beats
+        windows = []
+        for i, beat in enumerate(expected):
+            cycle, tdata, tuser, tlast, earliest, source, closing, _ = beat
+            windows.append((earliest, cycle))
+            if i >= len(got):
+                self.fail(cycle, f"decoded beat {i} ({self.describe_step(source)})",
+                          f"DEC {tdata:x} {tuser:x} {tlast}", "end of trace")
+            when, data, user, last = got[i]
+            mask = ~(0xFFF << 3) if closing else -1
+            if (when, data, user & mask, last) != (cycle, tdata, tuser & mask, tlast):
+                self.fail(when, f"decoded beat {i} ({self.describe_step(source)})",
+                          f"{cycle}: DEC {tdata:x} {tuser & mask:x} {tlast}", f"{when}: DEC {data:x} {user & mask:x} {last}")
+            if not closing and (tuser >> 3) & 0xFFF < pm.WAIT_MAX:
+                self.latency_checked_dec += 1
+        if len(got) > len(expected):
+            when, data, user, last = got[len(expected)]
+            self.fail(when, f"decoded beat {len(expected)}", "no beat", f"DEC {data:x} {user:x} {last}")
+        self.dec_beats = len(got)
+
+        # a noiseless loopback decodes to exactly the information sent, with nothing to correct
+        clean = self.plus.get("LOOPBACK") == "1" and self.plus.get("SIGMA_MILLI", "0") == "0"
+        if clean:
+            self.check_clean()
+
+        # a stall only while a beat is presented
+        stalls = sorted(self.dstall)
+        index = 0
+        for cycle in stalls:
+            while index < len(windows) and windows[index][1] < cycle:
+                index += 1
+            if index >= len(windows) or not windows[index][0] <= cycle < windows[index][1]:
+                self.fail(cycle, "DSTALL with no decoded beat presented", "TVALID low", "DSTALL")
+
+        # completion pops against completion times
+        for record in self.dec.records_seen:
+            if record.pop_cycle is not None and record.pop_cycle < record.done_cycle - 4:
+                self.fail(record.pop_cycle, f"decoder record tag {record.desc.tag:04x} popped",
+                          f"not before {record.done_cycle}", "OKAY")
+            late = record.done_late if record.done_late is not None else record.done_cycle
+            for cycle in record.refused_pops:
+                if late is not None and cycle > late + 8:
+                    self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
+
+    def run(self):
+        handlers = {
+            "AXW": lambda c, f: self.on_axw(c, *f[:3]),
+            "AXWC": lambda c, f: self.on_axw(c, *f[:3]),
+            "AXR": lambda c, f: self.on_axr(c, *f[:3]),
+            "INFO": lambda c, f: self.on_info(c, *f[:3]),
+            "CODED": lambda c, f: self.on_coded(c, *f[:3]),
+            "CSTALL": lambda c, f: None,
+            "LLR": lambda c, f: self.dec.llr(c, *f[:3]),
+            "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
+            "DSTALL": lambda c, f: None,
+            "RST": lambda c, f: self.on_rst(c, f[0]),
+            "IRQ": lambda c, f: None,
+            "EV": lambda c, f: None,
+        }
+        for cycle, _, _, kind, fields in self.trace:
+            if kind == "CSTALL":
+                self.cstall.add(cycle)
+            elif kind == "DSTALL":
+                self.dstall.add(cycle)
+        for cycle, _, _, kind, fields in self.trace:
+            handler = handlers.get(kind)
+            if handler is None:
+                self.fail(cycle, "unknown trace line", "known kind", kind)
+            try:
+                handler(cycle, fields)
+            except pm.ModelError as error:
+                self.fail(cycle, str(error), "-", kind)
+            for path in (self.enc, self.dec):
+                for event in path.events:
+                    self.regs.event(*event)
+                path.events.clear()
+        last_cycle = self.trace[-1][0] if self.trace else 0
+        if self.enc.halves and not self.enc.in_reset:
+            half = self.enc.halves[0]
+            self.fail(last_cycle, f"coded stream ended before frame tag {half.record.desc.tag:04x} step {half.step}",
+                      f"{len(self.enc.halves)} more halves", "end of trace")
+        self.throughput()
+        self.dec.finish(self)
+        self.check_decoded()
+        for cycle, what, check in sorted(self.deferred, key=lambda item: item[0]):
+            ok, expected, got = check()
+            if not ok:
+                self.fail(cycle, what, expected, got)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario")
+    parser.add_argument("trace")
+    parser.add_argument("--cfg", help="lanes,num_proc,m_max,t_max")
+    args = parser.parse_args()
+    cfg = pm.Config.parse(args.cfg) if args.cfg else scenario_config(args.scenario)
+    checker = Checker(args.scenario, args.trace, cfg)
+    try:
+        checker.run()
+    except Mismatch as error:
+        print(f"FAIL {error}")
+        return 1
+    print(f"PASS {checker.name}: {checker.coded_beats} coded beats, {checker.latency_checked} encoder latencies, "
+          f"{checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies"
+          + (f", {checker.clean_checked} clean frames" if checker.clean_checked else ""))
+    return 0
+
+
+def scenario_config(folder):
+    name = os.path.basename(os.path.normpath(folder))
+    listing = os.path.join(os.path.dirname(os.path.normpath(folder)), "..", "scenarios.txt")
+    if os.path.exists(listing):
+        for line in open(listing):
+            parts = line.split("#")[0].split()
+            if parts and parts[0] == name:
+                return pm.Config.parse(parts[1])
+    return pm.Config.default()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,970 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pfc_model as pm  # noqa: E402
+
+CASES = os.path.join(pm.REPO, "dv", "tests", "cases")
+CODE_ROOTS = [os.path.join(CASES, "codes"), os.path.join(pm.REPO, "build", "model", "codes")]
+DEFAULT = pm.Config.default()
+SMALL = pm.Config.default(**{k: v for k, v in pm.CFGS["PFC_CFG_PNR"].items()})
+
+
+def cfg_text(cfg):
+    return f"{cfg.lanes},{cfg.num_proc},{cfg.m_max},{cfg.t_max}"
+
+
+# CODE TABLES
+def find_codes(m_max):
+    for root in CODE_ROOTS:
+        if not os.path.isdir(root):
+            continue
+        found = []
+        for name in sorted(os.listdir(root)):
+            folder = os.path.join(root, name)
+            if not os.path.exists(os.path.join(folder, "slot.hex")):
+                continue
+            meta = {}
+            if os.path.exists(os.path.join(folder, "code.json")):
+                meta = json.load(open(os.path.join(folder, "code.json")))
+            if meta.get("m_max") == m_max and meta.get("valid", True):
+                found.append((name, pm.read_slot_hex(os.path.join(folder, "slot.hex"))))
+        found.sort(key=lambda item: ("default" not in item[0], item[0]))
+        if len(found) >= 2:
+            return found
+    raise SystemExit(f"no code tables for m_max {m_max}")
+
+
+# SCENARIO TEXT
+class Scenario:
+    def __init__(self, name, cfg, seed, loopback=0, path="enc"):
+        self.name = name
+        self.cfg = cfg
+        self.seed = seed
+        self.loopback = loopback
+        self.path = path
+        self.rng = random.Random(seed)
+        self.host = []
+        self.info = []
+        self.llr = []
+        self.args = [f"+SEED={seed}", "+MAX_CYCLES=400000"]
+        self.codes = find_codes(cfg.m_max)
+        self.slot_code = [None, None]
+        self.slot_valid = [0, 0]
+        self.last_term = [1, 1]
+        self.last_slot = [0, 0]
+        self.outstanding = [[], []]
+        self.tag = 1
+
+    # host commands
+    def comment(self, text):
+        self.host.append(f"# {text}")
+
+    def w(self, addr, data, resp=0):
+        self.host.append(f"W {addr:x} {data:x} {resp:x}")
+
+    def r(self, addr, data, mask=0xFFFFFFFF, resp=0):
+        self.host.append(f"R {addr:x} {data:x} {mask:x} {resp:x}")
+
+    def x(self, addr):
+        self.host.append(f"X {addr:x}")
+
+    def q(self, addr, data, mask, cycles=200000):
+        self.host.append(f"Q {addr:x} {data:x} {mask:x} {cycles}")
+
+    def idle(self, cycles):
+        self.host.append(f"D {cycles}")
+
+    def until(self, cycle):
+        self.host.append(f"A {cycle}")
+
+    def hard_reset(self, cycles):
+        self.host.append(f"RST {cycles}")
+        self.slot_valid = [0, 0]
+        self.last_term = [1, 1]
+        self.outstanding = [[], []]
+
+    def mark(self, word):
+        self.host.append(f"E {word:x}")
+
+    # tables
+    def load_slot(self, slot, code_index):
+        name, words = self.codes[code_index]
+        self.comment(f"slot {slot} <- {name}")
+        previous = None
+        for index in sorted(words):
+            if previous is None or index != previous + 1:
+                self.w(pm.TBL_ADDR, slot << 16 | index)
+            self.w(pm.TBL_DATA, words[index])
+            previous = index
+        self.w(pm.TBL_COMMIT, slot)
+        self.slot_code[slot] = pm.Code.from_words(words, self.cfg)
+        self.slot_valid[slot] = 1
+
+    # descriptors
+    def push(self, path, length, slot, rate, term, tag=None, expect=None):
+        if tag is None:
+            tag = self.tag
+            self.tag = (self.tag + 1) & 0xFFFF
+        refused = (length == 0 or not self.slot_valid[slot] or
+                   (not self.last_term[path] and self.last_slot[path] != slot) or
+                   len(self.outstanding[path]) >= self.cfg.cmpl_depth)
+        resp = pm.SLVERR if refused else pm.OKAY
+        if expect is not None:
+            resp = expect
+        base = pm.DEC_DESC_LEN if path else pm.ENC_DESC_LEN
+        self.w(base, length)
+        self.w(base + 4, slot | rate << 1 | term << 3 | tag << 16, resp)
+        if resp == pm.OKAY:
+            self.last_term[path] = term
+            self.last_slot[path] = slot
+            self.outstanding[path].append(tag)
+        return tag
+
+    def pop_record(self, path):
+        status = pm.DEC_Q_STATUS if path else pm.ENC_Q_STATUS
+        self.q(status, 1 << 16, 1 << 16)
+        first = pm.DEC_CMPL_W0 if path else pm.ENC_CMPL_W0
+        for word in range(4 if path else 2):
+            self.x(first + 4 * word)
+        self.w(pm.DEC_CMPL_POP if path else pm.ENC_CMPL_POP, 0)
+        self.outstanding[path].pop(0)
+
+    def drain(self, path):
+        while self.outstanding[path]:
+            self.pop_record(path)
+
+    def read_counters(self):
+        for index in range(pm.NUM_CNT):
+            self.x(pm.COUNTERS + 4 * index)
+        self.x(pm.IRQ_STATUS)
+
+    # information stream
+    def frame_beats(self, length, beats=None, marker_rate=0.05, gap_rate=0.0, max_gap=4, markers=None):
+        beats = length if beats is None else beats
+        mask = self.cfg.lane_mask
+        for i in range(beats):
+            gap = self.rng.randint(1, max_gap) if self.rng.random() < gap_rate else 0
+            marker = markers(i) if markers else int(self.rng.random() < marker_rate)
+            self.info.append((gap, self.rng.getrandbits(32) & mask, marker, int(i == beats - 1)))
+
+    def write(self, root):
+        folder = os.path.join(root, self.name)
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "host.txt"), "w") as fh:
+            fh.write("\n".join(self.host + ["END"]) + "\n")
+        with open(os.path.join(folder, "info.txt"), "w") as fh:
+            fh.writelines(f"{g} {d:x} {u:x} {t}\n" for g, d, u, t in self.info)
+        llr_path = os.path.join(folder, "llr.txt")
+        if self.llr:
+            with open(llr_path, "w") as fh:
+                fh.writelines(f"{g} {d:x} {u:x} {t}\n" for g, d, u, t in self.llr)
+        elif os.path.exists(llr_path):
+            os.remove(llr_path)
+        with open(os.path.join(folder, "args"), "w") as fh:
+            fh.write(" ".join(self.args) + "\n")
+
+
+# ENCODER TRAFFIC
+def chains(rng, count, slots=(0, 1), max_cont=3):
+    """Frame plan as (slot, term) pairs, grouped into chains."""
+    plan = []
+    while len(plan) < count:
+        slot = rng.choice(slots)
+        for _ in range(rng.randint(0, max_cont)):
+            plan.append((slot, 0))
+        plan.append((slot, 1))
+    return plan
+
+
+def run_frames(sc, frames, ahead=5):
+    """Push descriptors `ahead` frames before their data and pop records as frames finish."""
+    for i, frame in enumerate(frames):
+        if i >= ahead:
+            sc.pop_record(0)
+        sc.push(0, frame["length"], frame["slot"], frame["rate"], frame["term"])
+        sc.frame_beats(frame["length"], frame.get("beats"), marker_rate=frame.get("marker_rate", 0.05),
+                       gap_rate=frame.get("gap_rate", 0.0), markers=frame.get("markers"))
+    sc.drain(0)
+
+
+def run_loopback(sc, frames, ahead=3):
+    """Frames through the encoder and, with the same descriptors, the decoder."""
+    for i, frame in enumerate(frames):
+        if i >= ahead:
+            sc.pop_record(0)
+            sc.pop_record(1)
+        for path in (0, 1):
+            tag = sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"],
+                          tag=frame.setdefault("tag", (0x100 + i) & 0xFFFF))
+        sc.frame_beats(frame["length"], frame.get("beats"), marker_rate=0.05)
+    sc.drain(0)
+    sc.drain(1)
+
+
+def llr_frames(sc, frames, value, gap=0):
+    """Explicit LLR beats for frames encoded offline; value(bit, position) gives each LLR."""
+    cfg = sc.cfg
+    enc = pm.EncoderPath(cfg)
+    fresh = True
+    for frame in frames:
+        code = sc.slot_code[frame["slot"]]
+        enc.push(pm.Descriptor(0, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               code, fresh, 0))
+        fresh = bool(frame["term"])
+        for i in range(frame["length"]):
+            enc.info(0, sc.rng.getrandbits(32) & cfg.lane_mask, 0, int(i == frame["length"] - 1))
+    halves = enc.halves
+    position = 0
+    for start in range(0, len(halves), 2):
+        pair = halves[start:start + 2]
+        data = 0
+        user = int(len(pair) == 1)
+        for h, half in enumerate(pair):
+            for lane in range(cfg.lanes):
+                llr = value((half.data >> lane) & 1, position) & 0x3F
+                data |= llr << (6 * (h * cfg.lanes + lane))
+                position += 1
+            user |= half.sof << (1 + h) | half.eof << (3 + h) | half.mrk << (5 + h)
+            user |= (half.tag if half.sof else 0) << (7 + 16 * h)
+        last = int(any(half.eof for half in pair))
+        sc.llr.append((gap, data, user, last))
+
+
+class LlrStream:
+    """LLR beats of frames encoded offline, with the channel faults each frame asks for.
+
+    A frame may carry "fate": "lost" (never sent), "short" (only its first "keep" halves), "noeof"
+    (the same with no eof, so the next sof ends it), "long"
+    ("extra" halves after its end) or "nodesc" (sent, but no descriptor is pushed), "pause":
+    idle cycles before its first beat, after a flush of the previous beat, "gap": a function
+    giving extra idle cycles before each beat that starts with one of its halves, and "burst": beats
+    back to back, and "llr": its own LLR function. Other beats leave no earlier than an encoder running one step per cycle would send
+    them.
+    """
+
+    def __init__(self, sc):
+        self.sc = sc
+        self.enc = pm.EncoderPath(sc.cfg)
+        self.fresh = True
+        self.frames = []
+
+    def add(self, frame, marker_rate=0.05):
+        sc = self.sc
+        cfg = sc.cfg
+        frame.setdefault("tag", sc.tag)
+        sc.tag = (frame["tag"] + 1) & 0xFFFF
+        start = len(self.enc.halves)
+        self.enc.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                                    sc.slot_code[frame["slot"]], self.fresh, 0))
+        self.fresh = bool(frame["term"])
+        for i in range(frame["length"]):
+            marker = int(sc.rng.random() < marker_rate)
+            self.enc.info(0, sc.rng.getrandbits(32) & cfg.lane_mask, marker, int(i == frame["length"] - 1))
+        frame["halves"] = [(h.data, h.sof, h.eof, h.mrk, h.tag if h.sof else 0, h.step)
+                           for h in self.enc.halves[start:]]
+        self.frames.append(frame)
+        return frame
+
+    def push_descriptors(self, first=0, count=None):
+        frames = [frame for frame in self.frames if frame.get("fate") != "nodesc"][first:]
+        for frame in frames[:count]:
+            self.sc.push(1, frame["length"], frame["slot"], frame["rate"], frame["term"], tag=frame["tag"])
+
+    def write(self, value, first_gap, gap=lambda index: 0):
+        """Pack every frame's halves into beats; value(bits, index) gives the LLRs of one half."""
+        sc = self.sc
+        lanes = sc.cfg.lanes
+        halves = []
+        for frame in self.frames:
+            fate = frame.get("fate")
+            if fate == "lost":
+                continue
+            own = list(frame["halves"])
+            if fate in ("short", "noeof"):
+                own = own[:frame["keep"]]
+                data, sof, _, mrk, tag, step = own[-1]
+                own[-1] = (data, sof, int(fate == "short"), mrk, tag, step)
+            elif fate == "long":
+                data, sof, _, mrk, tag, step = own[-1]
+                own[-1] = (data, sof, 0, mrk, tag, step)
+                own += [(sc.rng.getrandbits(lanes), 0, 0, 0, 0, step + 1 + i // 2) for i in range(frame["extra"])]
+                data, sof, _, mrk, tag, step = own[-1]
+                own[-1] = (data, sof, 1, mrk, tag, step)
+            if frame.get("pause") is not None:
+                halves.append(("flush", frame["pause"]))
+            halves.extend(half + (frame,) for half in own)
+        beats = []
+        pending = []
+        pause = first_gap
+        clock = {"step": first_gap - 1, "beat": -1, "last": None}
+
+        def emit(pair):
+            nonlocal pause
+            frame = pair[0][6]
+            for half in pair:
+                if (id(half[6]), half[5]) != clock["last"]:
+                    clock["last"] = (id(half[6]), half[5])
+                    clock["step"] += 0 if half[6].get("burst") else 1
+            extra = pause if pause is not None else frame.get("gap", gap)(len(beats))
+            pause = None
+            when = clock["beat"] + 1 + extra
+            if not frame.get("burst"):
+                when = max(when, clock["step"])
+            clock["step"] = max(clock["step"], when)
+            beat_gap = when - clock["beat"] - 1
+            clock["beat"] = when
+            data = 0
+            user = int(len(pair) == 1)
+            for h, (bits, sof, eof, mrk, tag, _, owner) in enumerate(pair):
+                index = 2 * len(beats) + h
+                lane_bits = np.array([(bits >> lane) & 1 for lane in range(lanes)])
+                for lane, llr in enumerate(owner.get("llr", value)(lane_bits, index)):
+                    data |= (int(llr) & 0x3F) << (6 * (h * lanes + lane))
+                user |= sof << (1 + h) | eof << (3 + h) | mrk << (5 + h) | tag << (7 + 16 * h)
+            beats.append((beat_gap, data, user, int(any(half[2] for half in pair))))
+
+        for half in halves:
+            if half[0] == "flush":
+                if pending:
+                    emit(pending)
+                    pending = []
+                pause = half[1]
+                clock["step"] += half[1]
+                continue
+            pending.append(half)
+            if len(pending) == 2:
+                emit(pending)
+                pending = []
+        if pending:
+            emit(pending)
+        sc.llr.extend(beats)
+        return beats
+
+
+def noisy(sc, sigma, scale=1.0):
+    channel = np.random.default_rng(sc.seed)
+
+    def value(bits, index):
+        if sigma == 0:
+            return np.where(bits == 1, -pm.LLR_MAX, pm.LLR_MAX)
+        x = 1.0 - 2.0 * bits + sigma * channel.standard_normal(bits.shape)
+        return np.clip(np.rint(x * 2.0 / sigma ** 2 * scale), -pm.LLR_MAX, pm.LLR_MAX).astype(int)
+    return value
+
+
+def host_time(sc):
+    """Generous cycle count for the host commands so far, so that LLR beats start after them."""
+    return 12 * sum(1 for line in sc.host if not line.startswith("#")) + 2000
+
+
+def preview(sc, stream, beats):
+    """Decoder model fed with the stream alone, to confirm that a scenario hits what it aims at."""
+    cfg = sc.cfg
+    dec = pm.DecoderPath(cfg)
+    fresh = True
+    for frame in stream.frames:
+        if frame.get("fate") == "nodesc":
+            continue
+        dec.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               sc.slot_code[frame["slot"]], fresh, 0, cfg.num_proc, 1))
+        fresh = bool(frame["term"])
+    cycle = -1
+    for gap, data, user, last in beats:
+        cycle += 1 + gap
+        dec.llr(cycle, data, user, last)
+    dec.decide()
+    counts = {}
+    for when, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    stats = {frame.desc.tag: (frame.record.status, *dec.statistics(frame)) for frame in dec.frames}
+    return counts, stats
+
+
+def random_frames(sc, count, max_len, short_long=0.1, slots=(0, 1)):
+    rng = sc.rng
+    frames = []
+    m_min = min(c.m for c in sc.slot_code if c)
+    for slot, term in chains(rng, count, slots):
+        kind = rng.random()
+        if kind < 0.2:
+            length = rng.randint(1, m_min - 1)
+        elif kind < 0.3:
+            length = rng.randint(1, 8)
+        else:
+            length = rng.randint(m_min, max_len)
+        frame = {"length": length, "slot": slot, "rate": rng.randrange(4), "term": term}
+        roll = rng.random()
+        if roll < short_long / 2 and length > 1:
+            frame["beats"] = rng.randint(1, length - 1)
+        elif roll < short_long:
+            frame["beats"] = length + rng.randint(1, 20)
+        frames.append(frame)
+    return frames
+
+
+def setup(sc, codes=(0, 1)):
+    sc.r(pm.ID, pm.ID_VALUE)
+    sc.load_slot(0, codes[0])
+    sc.load_slot(1, codes[1])
+    sc.r(pm.TBL_STATUS, 0x010103, 0xFFFF03)
+
+
+def finish(sc):
+    sc.drain(0)
+    sc.drain(1)
+    sc.read_counters()
+
+
+# SCENARIOS
+def regs_tables(cfg, seed, name):
+    sc = Scenario(name, cfg, seed)
+    sc.comment("identity and build")
+    sc.r(pm.ID, pm.ID_VALUE)
+    sc.r(pm.VERSION, pm.VERSION_VALUE)
+    sc.r(pm.BUILD0, cfg.build0)
+    sc.r(pm.BUILD1, cfg.build1)
+    sc.r(pm.LAT_DEC, cfg.dec_latency)
+    sc.r(pm.LAT_DEC_PORT_REG, cfg.lat_dec_port)
+    sc.r(pm.LAT_ENC_REG, pm.LAT_ENC)
+    sc.r(pm.DEC_CFG, cfg.num_proc | 1 << 8)
+    sc.w(pm.ID, 0, pm.SLVERR)
+    sc.w(0x040, 0, pm.SLVERR)
+    sc.r(0x040, 0, resp=pm.SLVERR)
+    sc.w(pm.DEC_CFG, 0, pm.SLVERR)
+    sc.w(pm.DEC_CFG, cfg.num_proc + 1, pm.SLVERR)
+    sc.w(pm.DEC_CFG, 1 | 3 << 8)
+    sc.r(pm.DEC_CFG, 1 | 3 << 8)
+    sc.w(pm.DEC_CFG, cfg.num_proc | 1 << 8)
+    sc.w(pm.IRQ_ENABLE, 0x7FFF)
+    sc.r(pm.IRQ_ENABLE, 0x7FFF)
+    sc.w(pm.ENC_CMPL_POP, 0, pm.SLVERR)
+
+    sc.comment("descriptors refused before any commit")
+    sc.push(0, 10, 0, 0, 1)
+    sc.push(1, 10, 1, 0, 1)
+
+    sc.comment("tables and readback")
+    sc.load_slot(0, 0)
+    sc.load_slot(1, 1)
+    sc.r(pm.TBL_STATUS, 0x010103, 0xFFFFFF)
+    _, words = sc.codes[0]
+    sc.w(pm.TBL_ADDR, 0)
+    for index in (0, 1):
+        sc.r(pm.TBL_DATA, words.get(index, 0) & pm.slot_word_mask(cfg, index))
+    sc.w(pm.TBL_ADDR, 0x100)
+    for index in range(0x100, 0x104):
+        if pm.slot_word_mask(cfg, index) is not None:
+            sc.r(pm.TBL_DATA, words.get(index, 0) & pm.slot_word_mask(cfg, index))
+        else:
+            sc.x(pm.TBL_DATA)
+    sc.r(pm.TBL_ADDR, 0x104)
+    sc.comment("reserved word index")
+    sc.w(pm.TBL_ADDR, 1 << 16 | 0x103)
+    sc.w(pm.TBL_DATA, 0, pm.SLVERR)
+    sc.r(pm.TBL_ADDR, 1 << 16 | 0x104)
+
+    sc.comment("zero length, then a chain that names the other slot")
+    sc.push(0, 0, 0, 0, 1)
+    cont = sc.slot_code[0].m // 2
+    sc.push(0, cont, 0, 1, 0)
+    sc.push(0, 20, 1, 0, 1)
+    sc.frame_beats(cont)
+    sc.pop_record(0)
+
+    sc.comment("slot of an open chain is locked")
+    sc.w(pm.TBL_ADDR, 0x000)
+    sc.w(pm.TBL_DATA, words[0], pm.SLVERR)
+    sc.w(pm.TBL_COMMIT, 0, pm.SLVERR)
+    sc.r(pm.TBL_STATUS, 0x010107, 0xFFFF0F)
+    sc.push(0, 40, 0, 2, 1)
+    sc.frame_beats(40)
+    sc.pop_record(0)
+    sc.r(pm.TBL_STATUS, 0x010103, 0xFFFF0F)
+
+    sc.comment("unlocked rewrite clears valid until the commit")
+    sc.w(pm.TBL_ADDR, 0x001)
+    sc.w(pm.TBL_DATA, words.get(1, 0))
+    sc.slot_valid[0] = 0
+    sc.r(pm.TBL_STATUS, 0x010102, 0xFFFF0F)
+    sc.push(0, 10, 0, 0, 1)
+    sc.w(pm.TBL_COMMIT, 0)
+    sc.slot_valid[0] = 1
+    sc.r(pm.TBL_STATUS, 0x010203, 0xFFFF0F)
+
+    sc.comment("completion entries run out")
+    for _ in range(cfg.cmpl_depth // 2):
+        sc.push(0, 5, 1, 3, 1)
+        sc.frame_beats(5)
+    sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
+    for _ in range(cfg.cmpl_depth // 2):
+        sc.push(0, 5, 1, 0, 1)
+        sc.frame_beats(5)
+    sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
+    sc.push(0, 5, 1, 0, 1)
+    sc.r(pm.ENC_Q_STATUS, 1 << 16, 0x1FF00)
+    sc.drain(0)
+
+    sc.comment("counter clear")
+    sc.x(pm.COUNTERS + 4 * pm.CNT_DESC_REFUSED)
+    sc.w(pm.COUNTERS + 4 * pm.CNT_DESC_REFUSED, 0)
+    sc.r(pm.COUNTERS + 4 * pm.CNT_DESC_REFUSED, 0)
+    sc.w(pm.IRQ_STATUS, 1 << pm.CNT_DESC_REFUSED)
+    finish(sc)
+    return sc
+
+
+def enc_mix(cfg, seed, name, count, max_len, extra_args=()):
+    sc = Scenario(name, cfg, seed)
+    setup(sc)
+    run_frames(sc, random_frames(sc, count, max_len))
+    finish(sc)
+    sc.args.extend(extra_args)
+    return sc
+
+
+def enc_markers(cfg, seed, name):
+    sc = Scenario(name, cfg, seed)
+    setup(sc)
+    frames = []
+    for rate in range(4):
+        for offset in range(8):
+            frames.append({"length": 11 + offset, "slot": offset & 1, "rate": rate, "term": 1,
+                           "markers": lambda i, offset=offset: int((i + offset) % 3 != 1)})
+    frames.append({"length": 64, "slot": 0, "rate": 3, "term": 1, "markers": lambda i: 1})
+    run_frames(sc, frames)
+    finish(sc)
+    sc.args.append("+CODED_READY_PCT=50")
+    return sc
+
+
+def enc_switch(cfg, seed, name):
+    sc = Scenario(name, cfg, seed)
+    setup(sc)
+    m = [c.m for c in sc.slot_code]
+    frames = [
+        {"length": 3 * m[0] + 5, "slot": 0, "rate": 1, "term": 0},
+        {"length": 2 * m[0] + 1, "slot": 0, "rate": 0, "term": 1},
+        {"length": m[1] + 7, "slot": 1, "rate": 1, "term": 0, "markers": lambda i: int(i == 0)},
+        {"length": m[1] + 3, "slot": 1, "rate": 0, "term": 0, "markers": lambda i: int(i == 0)},
+        {"length": 5, "slot": 1, "rate": 3, "term": 1, "markers": lambda i: int(i == 0)},
+        {"length": 7, "slot": 0, "rate": 2, "term": 1, "markers": lambda i: int(i == 0)},
+        {"length": 300, "slot": 1, "rate": 1, "term": 0},
+        {"length": 300, "slot": 1, "rate": 0, "term": 1},
+    ]
+    run_frames(sc, frames)
+    finish(sc)
+    return sc
+
+
+def enc_reset(cfg, seed, name):
+    sc = Scenario(name, cfg, seed)
+    setup(sc)
+    code = sc.slot_code[0]
+    tail_guess = code.tail[0] if code.tail[0] else code.m
+
+    sc.comment("soft reset in the middle of a tail")
+    sc.mark(1)
+    sc.x(pm.TBL_STATUS)
+    length = 2 * code.m
+    sc.push(0, length, 0, 0, 1)
+    sc.frame_beats(length)
+    sc.idle(length + tail_guess // 2)
+    sc.w(pm.CTRL, 1)
+    sc.push(0, 10, 0, 0, 1, expect=pm.SLVERR)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.r(pm.CTRL, 0)
+    sc.comment("record of the aborted frame")
+    sc.pop_record(0)
+    sc.last_term[0] = 1
+
+    sc.comment("soft reset in mid-data, input drops to TLAST")
+    sc.push(0, length, 1, 1, 1)
+    sc.frame_beats(length)
+    sc.idle(length // 2)
+    sc.w(pm.CTRL, 1)
+    sc.w(pm.CTRL, 0)
+    sc.push(0, 50, 1, 0, 1)
+    sc.frame_beats(50)
+    sc.pop_record(0)
+    sc.pop_record(0)
+    sc.last_term[0] = 1
+
+    sc.comment("hard reset in the middle of a tail")
+    sc.push(0, length, 0, 3, 1)
+    sc.frame_beats(length)
+    sc.idle(length + tail_guess // 2)
+    sc.hard_reset(5)
+    sc.r(pm.ID, pm.ID_VALUE)
+    sc.r(pm.TBL_STATUS, 0, 0xFFFFFF)
+    sc.load_slot(0, 0)
+    sc.load_slot(1, 1)
+    sc.push(0, 100, 0, 1, 1)
+    sc.frame_beats(100)
+    sc.comment("hard reset in mid-data, the rest of the frame starts a frame")
+    sc.push(0, length, 1, 2, 1)
+    sc.frame_beats(length)
+    sc.idle(length // 2 + 100)
+    sc.hard_reset(3)
+    sc.push(0, length, 0, 0, 1, expect=pm.SLVERR)
+    sc.load_slot(0, 0)
+    sc.push(0, length, 0, 0, 1)
+    sc.frame_beats(30)
+    sc.push(0, 30, 0, 1, 1)
+    finish(sc)
+    sc.args.append("+CODED_READY_PCT=90")
+    return sc
+
+
+def dec_loopback(cfg, seed, name, count, max_len, sigma_milli, extra_args=()):
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    frames = random_frames(sc, count, max_len, short_long=0.0)
+    run_loopback(sc, frames)
+    finish(sc)
+    sc.args.extend(["+LOOPBACK=1", f"+SIGMA_MILLI={sigma_milli}", "+LLR_SCALE_MILLI=1000",
+                    "+MODEM_DELAY=7"] + list(extra_args))
+    return sc
+
+
+def dec_active(cfg, seed, name, sigma_milli):
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    half = max(1, cfg.num_proc // 2)
+
+    def push_both(length, slot, rate, term, tag):
+        for path in (0, 1):
+            sc.push(path, length, slot, rate, term, tag=tag)
+        sc.frame_beats(length)
+
+    def wait_started():
+        sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
+        sc.q(pm.DEC_Q_STATUS, 0, 0xFF)
+
+    sc.comment("DEC_CFG written between continuous descriptors applies from the next fresh chain")
+    sc.w(pm.DEC_CFG, half | 1 << 8)
+    push_both(3 * m, 0, 0, 0, 0x200)
+    sc.w(pm.DEC_CFG, cfg.num_proc | 2 << 8)
+    push_both(2 * m, 0, 1, 0, 0x201)
+    push_both(m // 4, 0, 0, 1, 0x202)
+    wait_started()
+
+    sc.comment("chains of continuous frames shorter than M after a terminated frame")
+    for slot, tag in ((1, 0x300), (0, 0x310)):
+        for i in range(4):
+            push_both(sc.rng.randint(4, max(5, m // 4)), slot, i, int(i == 3), tag + i)
+            if i == 0:
+                sc.w(pm.DEC_CFG, (1 if slot else half) | 3 << 8)
+        wait_started()
+    finish(sc)
+    loopback_args(sc, sigma_milli, delay=3)
+    return sc
+
+
+def dec_llr_extremes(cfg, seed, name):
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    stream = LlrStream(sc)
+    stream.add({"length": 2 * m, "slot": 0, "rate": 0, "term": 1, "tag": 0x400})
+    stream.add({"length": m + 3, "slot": 1, "rate": 2, "term": 1, "tag": 0x401, "pause": 0,
+                "llr": lambda bits, index: np.zeros_like(bits)})
+    stream.add({"length": 2 * m, "slot": 0, "rate": 3, "term": 1, "tag": 0x402, "pause": 1})
+    stream.add({"length": m + 1, "slot": 1, "rate": 0, "term": 1, "tag": 0x403,
+                "llr": lambda bits, index: np.where(bits == 1, -32, pm.LLR_MAX)})
+    stream.push_descriptors()
+    beats = stream.write(noisy(sc, 0), host_time(sc))
+    _, stats = preview(sc, stream, beats)
+    assert all(stats[tag][1:] == (0, 0) for tag in (0x400, 0x402, 0x403)), stats
+    finish(sc)
+    return sc
+
+
+def dec_binding(cfg, seed, name):
+    """Lost, unknown, short and long frames, inside chains and between them."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    stream = LlrStream(sc)
+    base = 0x500
+    stream.add({"length": 3 * m, "slot": 0, "rate": 0, "term": 1, "tag": base})
+    stream.add({"length": m + 9, "slot": 0, "rate": 1, "term": 1, "fate": "lost"})
+    stream.add({"length": 2 * m, "slot": 1, "rate": 1, "term": 1})
+    stream.add({"length": 40, "slot": 0, "rate": 0, "term": 1, "tag": (base - 0x20) & 0xFFFF, "fate": "nodesc"})
+    sc.tag = base + 3
+    stream.add({"length": 2 * m + 5, "slot": 0, "rate": 0, "term": 0})
+    stream.add({"length": m + 5, "slot": 0, "rate": 2, "term": 0, "fate": "lost"})
+    stream.add({"length": 2 * m, "slot": 0, "rate": 3, "term": 1})
+    stream.add({"length": 3 * m, "slot": 1, "rate": 3, "term": 0, "fate": "short", "keep": 3 * m})
+    stream.add({"length": m + 20, "slot": 1, "rate": 0, "term": 1})
+    stream.add({"length": m, "slot": 0, "rate": 1, "term": 1, "fate": "long", "extra": 7})
+    stream.add({"length": 30, "slot": 0, "rate": 0, "term": 1, "fate": "short", "keep": 1})
+    stream.add({"length": 20, "slot": 1, "rate": 0, "term": 0, "fate": "short", "keep": 9, "pause": 5})
+    stream.add({"length": 2 * m, "slot": 1, "rate": 2, "term": 1})
+    stream.add({"length": m, "slot": 0, "rate": 0, "term": 1, "fate": "noeof", "keep": m})
+    stream.add({"length": m, "slot": 1, "rate": 1, "term": 1, "tag": 0xFFFE})
+    stream.add({"length": m // 2, "slot": 1, "rate": 0, "term": 1, "fate": "lost"})
+    stream.add({"length": m, "slot": 0, "rate": 3, "term": 1})
+    stream.add({"length": 12, "slot": 0, "rate": 0, "term": 1, "tag": 0x0100, "fate": "nodesc", "pause": 10})
+    pushed = 0
+    total = len([frame for frame in stream.frames if frame.get("fate") != "nodesc"])
+    while pushed < total:
+        if pushed:
+            sc.comment("refill the descriptor queue once three or fewer wait")
+            sc.q(pm.DEC_Q_STATUS, 0, 0xC)
+        count = cfg.dec_desc_depth if not pushed else cfg.dec_desc_depth - 3
+        stream.push_descriptors(pushed, count)
+        pushed += count
+    beats = stream.write(noisy(sc, 0.55), host_time(sc))
+    counts, stats = preview(sc, stream, beats)
+    assert counts.get(pm.CNT_DEC_LOST) == 3 and counts.get(pm.CNT_NO_DESC), counts
+    finish(sc)
+    return sc
+
+
+def dec_overrun(cfg, seed, name):
+    """Rate-4/5 beats back to back outrun the decoder, then later frames decode as usual."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    stream = LlrStream(sc)
+    stream.add({"length": 6 * m, "slot": 0, "rate": 3, "term": 1, "tag": 0x600, "burst": True})
+    stream.add({"length": 2 * m, "slot": 0, "rate": 0, "term": 1, "pause": 60})
+    stream.add({"length": 2 * m, "slot": 1, "rate": 3, "term": 0, "pause": 5})
+    stream.add({"length": m, "slot": 1, "rate": 2, "term": 1})
+    stream.push_descriptors()
+    beats = stream.write(noisy(sc, 0.5), host_time(sc))
+    counts, stats = preview(sc, stream, beats)
+    clean = pm.ST_ERRORS & ~pm.ST_UNDERRUN
+    assert counts.get(pm.CNT_OVERRUN) and not any(stats[tag][0] & clean for tag in (0x601, 0x602, 0x603)), \
+        (counts, stats)
+    finish(sc)
+    return sc
+
+
+def dec_jitter(cfg, seed, name):
+    """Beat gaps inside chains at every rate; a gap the backlog cannot hide is an underrun."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    stream = LlrStream(sc)
+    for i, rate in enumerate((0, 1, 2, 3, 1, 0)):
+        stream.add({"length": m + sc.rng.randint(0, 2 * m), "slot": i & 1 if i < 2 else 1, "rate": rate,
+                    "term": int(i in (0, 5)), "tag": 0x700 + i})
+    stream.push_descriptors()
+    rng = sc.rng
+    beats = stream.write(noisy(sc, 0.7), host_time(sc), lambda index: rng.choice((0, 0, 0, 0, 1, 1, 2, 3)))
+    counts, _ = preview(sc, stream, beats)
+    assert counts.get(pm.CNT_UNDERRUN), counts
+    finish(sc)
+    return sc
+
+
+def dec_residual(cfg, seed, name):
+    """A frame left with residual errors, then a clean fresh frame that must show no unsatisfied check."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    stream = LlrStream(sc)
+    bad = stream.add({"length": 3 * m, "slot": 0, "rate": 0, "term": 1, "tag": 0x800})
+    stream.add({"length": 2 * m, "slot": 0, "rate": 0, "term": 1, "tag": 0x801})
+    stream.push_descriptors()
+    clean = noisy(sc, 0)
+    flips = np.random.default_rng(seed)
+    region = range(2 * m, 2 * m + 2 * (m // 2))
+
+    def value(bits, index):
+        llr = clean(bits, index)
+        if index in region:
+            llr = np.where(flips.random(bits.shape) < 0.3, -llr, llr)
+        return llr
+    beats = stream.write(value, host_time(sc))
+    counts, stats = preview(sc, stream, beats)
+    assert stats[0x800][2] > 0 and stats[0x801][2] == 0, stats
+    finish(sc)
+    return sc
+
+
+def loopback_args(sc, sigma_milli, delay=7, extra=()):
+    sc.args.extend(["+LOOPBACK=1", f"+SIGMA_MILLI={sigma_milli}", "+LLR_SCALE_MILLI=1000", f"+MODEM_DELAY={delay}"]
+                   + list(extra))
+
+
+def dec_pause(cfg, seed, name):
+    """A 20-cycle source pause inside a rate-1/2 chain; only checks around the pause lose messages."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    frames = [{"length": 4 * m, "slot": 0, "rate": 0, "term": 0, "pause_at": 2 * m + 3},
+              {"length": 3 * m, "slot": 0, "rate": 0, "term": 0, "pause_at": 2},
+              {"length": 2 * m, "slot": 0, "rate": 0, "term": 1}]
+    for i, frame in enumerate(frames):
+        for path in (0, 1):
+            sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"], tag=0x900 + i)
+        start = len(sc.info)
+        sc.frame_beats(frame["length"])
+        if "pause_at" in frame:
+            gap, data, user, last = sc.info[start + frame["pause_at"]]
+            sc.info[start + frame["pause_at"]] = (20, data, user, last)
+    finish(sc)
+    loopback_args(sc, 700)
+    return sc
+
+
+def dec_rate23(cfg, seed, name):
+    """Fresh terminated frames back to back at rate 2/3, across both slots."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = min(c.m for c in sc.slot_code)
+    frames = [{"length": sc.rng.randint(m // 2, 5 * m), "slot": i % 2, "rate": 1, "term": 1} for i in range(8)]
+    run_loopback(sc, frames, ahead=4)
+    finish(sc)
+    loopback_args(sc, 650)
+    return sc
+
+
+def dec_sink_stall(cfg, seed, name):
+    """Short sink stalls inside a continuous chain; every later beat of the chain carries the backlog as wait."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[1].m
+    frames = [{"length": m + 20, "slot": 1, "rate": 0, "term": 0},
+              {"length": m // 2, "slot": 1, "rate": 2, "term": 0},
+              {"length": m + 11, "slot": 1, "rate": 0, "term": 1},
+              {"length": 2 * m, "slot": 0, "rate": 1, "term": 1}]
+    run_loopback(sc, frames, ahead=4)
+    finish(sc)
+    loopback_args(sc, 0, extra=("+SINK_READY_PCT=99", "+SINK_STALL_BURST=10"))
+    return sc
+
+
+def dec_overflow_chain(cfg, seed, name):
+    """Continuous frames under a slow sink: each frame finds the FIFO full behind the previous closing beat."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    lengths = [m + 30, m // 2, 40, m, 3, m + 7]
+    frames = [{"length": length, "slot": 0, "rate": i % 2, "term": int(i == len(lengths) - 1), "tag": 0xB00 + i}
+              for i, length in enumerate(lengths)]
+    frames.append({"length": m, "slot": 1, "rate": 0, "term": 1, "tag": 0xB10})
+    run_loopback(sc, frames, ahead=len(frames))
+    finish(sc)
+    loopback_args(sc, 700, extra=("+SINK_READY_PCT=30", "+SINK_STALL_BURST=3"))
+    return sc
+
+
+def dec_reset(cfg, seed, name):
+    """Decoder soft reset, then a hard reset, each with every processor holding steps of a frame."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    long_frame = cfg.dec_latency + 3 * m
+
+    def traffic(base, count):
+        for i in range(count):
+            for path in (0, 1):
+                sc.push(path, long_frame if i else 2 * m, 0, i % 2, 1, tag=base + i)
+            sc.frame_beats(long_frame if i else 2 * m)
+
+    sc.comment("soft reset once the last frame has been sent, while the pipeline holds it")
+    traffic(0xA00, 3)
+    for _ in range(3):
+        sc.pop_record(0)
+    sc.w(pm.CTRL, 2)
+    sc.r(pm.DEC_Q_STATUS, 0, 0xFF)
+    sc.push(1, 10, 0, 0, 1, expect=pm.SLVERR)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[1] = 1
+    sc.comment("records of the frames cut by the reset are aborted")
+    sc.drain(1)
+    sc.read_counters()
+    sc.comment("a fresh frame straight after the reset")
+    traffic(0xA10, 2)
+    sc.drain(0)
+    sc.drain(1)
+
+    sc.comment("hard reset with the pipeline full")
+    traffic(0xA20, 2)
+    sc.pop_record(0)
+    sc.pop_record(0)
+    sc.hard_reset(5)
+    sc.r(pm.ID, pm.ID_VALUE)
+    sc.r(pm.DEC_Q_STATUS, cfg.cmpl_depth << 8, 0x1FFFF)
+    sc.load_slot(0, 0)
+    sc.load_slot(1, 1)
+    traffic(0xA30, 2)
+    finish(sc)
+    loopback_args(sc, 600)
+    return sc
+
+
+def build_list():
+    small_max = 4 * SMALL.m_max
+    return [
+        ("regs_tables", DEFAULT, "enc", lambda n: regs_tables(DEFAULT, 11, n)),
+        ("enc_mix", DEFAULT, "enc", lambda n: enc_mix(DEFAULT, 12, n, 40, 3000)),
+        ("enc_backpressure", DEFAULT, "enc", lambda n: enc_mix(
+            DEFAULT, 13, n, 30, 1500, ("+CODED_READY_PCT=60", "+INFO_GAP_PCT=20"))),
+        ("enc_markers", DEFAULT, "enc", lambda n: enc_markers(DEFAULT, 14, n)),
+        ("enc_switch", DEFAULT, "enc", lambda n: enc_switch(DEFAULT, 15, n)),
+        ("enc_reset", DEFAULT, "enc", lambda n: enc_reset(DEFAULT, 16, n)),
+        ("small_regs_tables", SMALL, "enc", lambda n: regs_tables(SMALL, 21, n)),
+        ("small_enc_mix", SMALL, "enc", lambda n: enc_mix(SMALL, 22, n, 60, small_max)),
+        ("small_enc_backpressure", SMALL, "enc", lambda n: enc_mix(
+            SMALL, 23, n, 40, small_max, ("+CODED_READY_PCT=50", "+INFO_GAP_PCT=30"))),
+        ("small_enc_markers", SMALL, "enc", lambda n: enc_markers(SMALL, 24, n)),
+        ("small_enc_reset", SMALL, "enc", lambda n: enc_reset(SMALL, 26, n)),
+        ("dec_loopback_clean", DEFAULT, "dec", lambda n: dec_loopback(DEFAULT, 31, n, 12, 1500, 0)),
+        ("dec_loopback_snr", DEFAULT, "dec", lambda n: dec_loopback(DEFAULT, 32, n, 12, 1500, 750)),
+        ("dec_loopback_low_snr", DEFAULT, "dec", lambda n: dec_loopback(DEFAULT, 33, n, 8, 1500, 900)),
+        ("dec_sink_throttle", DEFAULT, "dec", lambda n: dec_loopback(
+            DEFAULT, 34, n, 8, 1500, 700, ("+SINK_READY_PCT=40",))),
+        ("dec_active", DEFAULT, "dec", lambda n: dec_active(DEFAULT, 35, n, 750)),
+        ("dec_llr_extremes", DEFAULT, "dec", lambda n: dec_llr_extremes(DEFAULT, 36, n)),
+        ("dec_binding", DEFAULT, "dec", lambda n: dec_binding(DEFAULT, 37, n)),
+        ("dec_overrun", DEFAULT, "dec", lambda n: dec_overrun(DEFAULT, 38, n)),
+        ("dec_jitter", DEFAULT, "dec", lambda n: dec_jitter(DEFAULT, 39, n)),
+        ("dec_residual", DEFAULT, "dec", lambda n: dec_residual(DEFAULT, 40, n)),
+        ("dec_pause", DEFAULT, "dec", lambda n: dec_pause(DEFAULT, 43, n)),
+        ("dec_rate23", DEFAULT, "dec", lambda n: dec_rate23(DEFAULT, 44, n)),
+        ("dec_sink_stall", DEFAULT, "dec", lambda n: dec_sink_stall(DEFAULT, 45, n)),
+        ("dec_reset", DEFAULT, "dec", lambda n: dec_reset(DEFAULT, 46, n)),
+        ("dec_overflow_chain", DEFAULT, "dec", lambda n: dec_overflow_chain(DEFAULT, 50, n)),
+        ("small_dec_loopback", SMALL, "dec", lambda n: dec_loopback(SMALL, 41, n, 20, small_max, 750)),
+        ("small_dec_active", SMALL, "dec", lambda n: dec_active(SMALL, 42, n, 750)),
+        ("small_dec_binding", SMALL, "dec", lambda n: dec_binding(SMALL, 47, n)),
+        ("small_dec_overrun", SMALL, "dec", lambda n: dec_overrun(SMALL, 48, n)),
+        ("small_dec_reset", SMALL, "dec", lambda n: dec_reset(SMALL, 49, n)),
+        ("small_dec_overflow_chain", SMALL, "dec", lambda n: dec_overflow_chain(SMALL, 51, n)),
+    ]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*")
+    parser.add_argument("--out", default=CASES)
+    args = parser.parse_args()
+    listing = []
+    for name, cfg, needs, make in build_list():
+        folder = os.path.join(args.out, name)
+        if not args.names or name in args.names:
+            make(name).write(args.out)
+        loopback = int("+LOOPBACK=1" in open(os.path.join(folder, "args")).read().split())
+        listing.append(f"{name} {cfg_text(cfg)} {loopback} {needs}")
+    if args.out == CASES:
+        with open(os.path.join(pm.REPO, "dv", "tests", "scenarios.txt"), "w") as fh:
+            fh.write("# name build(lanes,num_proc,m_max,t_max) loopback needs(enc|dec)\n")
+            fh.write("\n".join(listing) + "\n")
+
+
+if __name__ == "__main__":
+    main()

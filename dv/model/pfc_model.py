@@ -1,0 +1,1312 @@
+import os
+import re
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+PKG_PATH = os.path.join(REPO, "rtl", "pfc_pkg.sv")
+
+# REGISTER MAP
+ID = 0x000
+VERSION = 0x004
+BUILD0 = 0x008
+BUILD1 = 0x00C
+CTRL = 0x010
+DEC_CFG = 0x014
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+LAT_DEC = 0x030
+LAT_DEC_PORT_REG = 0x034
+LAT_ENC_REG = 0x038
+COUNTERS = 0x100
+ENC_DESC_LEN = 0x200
+ENC_DESC_PUSH = 0x204
+ENC_Q_STATUS = 0x208
+ENC_CMPL_W0 = 0x210
+ENC_CMPL_W1 = 0x214
+ENC_CMPL_POP = 0x21C
+DEC_DESC_LEN = 0x220
+DEC_DESC_PUSH = 0x224
+DEC_Q_STATUS = 0x228
+DEC_CMPL_W0 = 0x230
+DEC_CMPL_W1 = 0x234
+DEC_CMPL_W2 = 0x238
+DEC_CMPL_W3 = 0x23C
+DEC_CMPL_POP = 0x240
+TBL_ADDR = 0x300
+TBL_DATA = 0x304
+TBL_COMMIT = 0x308
+TBL_STATUS = 0x30C
+
+ID_VALUE = 0x50464543
+VERSION_VALUE = 0x00010000
+
+OKAY = 0
+SLVERR = 2
+
+# COUNTERS AND STATUS
+(CNT_ENC_FRAMES, CNT_DEC_FRAMES, CNT_DESC_REFUSED, CNT_SLOT_LOCKED, CNT_OVERRUN, CNT_NO_DESC,
+ CNT_UNDERRUN, CNT_BANK_CONFLICT, CNT_TERM_FAIL, CNT_OFIFO_OVF, CNT_ENC_SHORT, CNT_ENC_LONG,
+ CNT_DEC_SHORT, CNT_DEC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT) = range(17)
+NUM_CNT = 17
+IRQ_W = 15
+
+ST_VALID = 1 << 0
+ST_TERMINATED = 1 << 1
+ST_FRAME_ERR = 1 << 2
+ST_SHORT = 1 << 3
+ST_LONG = 1 << 4
+ST_TERM_FAIL = 1 << 5
+ST_ABORTED = 1 << 6
+ST_OFIFO = 1 << 7
+ST_LOST = 1 << 8
+ST_OVERRUN = 1 << 9
+ST_UNDERRUN = 1 << 10
+ST_BANK = 1 << 11
+ST_ERRORS = 0xFF8
+
+RATE_PERIOD = (1, 2, 3, 4)
+LLR_MAX = 31
+MSG_MAX = 127
+
+
+def status_word(bits):
+    if bits & ST_ERRORS:
+        bits |= ST_FRAME_ERR
+    return bits | ST_VALID
+
+
+# PACKAGE CONSTANTS
+def read_package(path=PKG_PATH):
+    text = open(path).read()
+    consts = {}
+    for name, value in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*(\d+)\s*;", text):
+        consts[name] = int(value)
+    cfgs = {}
+    for name, body in re.findall(r"localparam\s+pfc_cfg_t\s+(\w+)\s*=\s*'\{(.*?)\};", text, re.S):
+        cfgs[name] = {k: int(v) for k, v in re.findall(r"(\w+)\s*:\s*(\d+)", body)}
+    return consts, cfgs
+
+
+CONSTS, CFGS = read_package()
+D_RX = CONSTS["D_RX"]
+L_HEAD = CONSTS["L_HEAD"]
+P_PROC = CONSTS["P_PROC"]
+L_TAIL = CONSTS["L_TAIL"]
+D_OUT = CONSTS["D_OUT"]
+LAT_ENC = CONSTS["LAT_ENC"]
+TAIL_W = CONSTS["TAIL_W"]
+WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
+
+
+@dataclass(frozen=True)
+class Config:
+    lanes: int = 32
+    num_proc: int = 12
+    m_max: int = 128
+    t_max: int = 64
+    n_pre_banks: int = 12
+    enc_desc_depth: int = 8
+    dec_desc_depth: int = 8
+    cmpl_depth: int = 16
+    llr_buf_depth: int = 16
+    out_fifo_depth: int = 64
+
+    @classmethod
+    def default(cls, **changes):
+        base = cls(**CFGS["PFC_CFG_DEFAULT"])
+        return replace(base, **changes)
+
+    @classmethod
+    def parse(cls, text):
+        lanes, num_proc, m_max, t_max = (int(x) for x in text.split(","))
+        return cls.default(lanes=lanes, num_proc=num_proc, m_max=m_max, t_max=t_max)
+
+    @property
+    def lane_mask(self):
+        return (1 << self.lanes) - 1
+
+    @property
+    def dec_latency(self):
+        return L_HEAD + self.num_proc * (self.m_max + P_PROC) + L_TAIL
+
+    @property
+    def lat_dec_port(self):
+        return D_RX + self.dec_latency + D_OUT
+
+    @property
+    def build0(self):
+        return self.lanes | self.num_proc << 8 | self.m_max << 16 | self.t_max << 24
+
+    @property
+    def build1(self):
+        return self.n_pre_banks | self.enc_desc_depth << 8 | self.dec_desc_depth << 16 | self.cmpl_depth << 24
+
+    @property
+    def delay_w(self):
+        return max(1, (self.m_max - 1).bit_length())
+
+    @property
+    def m_w(self):
+        return self.m_max.bit_length()
+
+    @property
+    def t_w(self):
+        return self.t_max.bit_length()
+
+
+# CODE SLOT IMAGE
+def slot_word_mask(cfg, index):
+    """Stored bits of a table word, or None for a reserved index."""
+    delay = (1 << cfg.delay_w) - 1
+    if index == 0x000:
+        return ((1 << cfg.m_w) - 1) | (((1 << cfg.t_w) - 1) << 8)
+    if index == 0x001:
+        return 0xFFFF
+    if 0x100 <= index < 0x100 + 4 * cfg.t_max:
+        sub = (index - 0x100) & 3
+        if sub in (0, 1):
+            return delay | delay << 8 | delay << 16 | delay << 24
+        if sub == 2:
+            return (1 << TAIL_W) - 1
+        return None
+    if 0x400 <= index < 0x400 + 4 * cfg.t_max:
+        w = (index - 0x400) & 3
+        if w < max(1, cfg.m_max // 32):
+            return (1 << min(32, cfg.m_max)) - 1
+        return None
+    if 0x800 <= index < 0x800 + 8 * cfg.t_max:
+        return 0x7F7FFF
+    return None
+
+
+def read_slot_hex(path):
+    words = {}
+    for line in open(path):
+        line = line.split("#")[0].split()
+        if len(line) >= 2:
+            words[int(line[0], 16)] = int(line[1], 16)
+    return words
+
+
+@dataclass
+class Code:
+    m: int
+    t: int
+    delays: list   # [phase][a, b1, b2, b3]
+    fwd: list      # [phase of bit][fa, fb1, fb2, fb3]
+    tail: list
+    tmask: list    # [phase] int of m_max bits
+    punct: list    # [rate] 4-bit pattern
+    bankmap: list  # [phase][k] (bank, base, log2w, q)
+
+    @classmethod
+    def from_words(cls, words, cfg):
+        def word(index):
+            mask = slot_word_mask(cfg, index) or 0
+            return words.get(index, 0) & mask
+
+        m = word(0) & 0xFF
+        t = (word(0) >> 8) & 0x7F
+        punct = [(word(1) >> (4 * r)) & 0xF for r in range(4)]
+        delays, fwd, tail, tmask, bankmap = [], [], [], [], []
+        for phi in range(max(t, 1)):
+            d = word(0x100 + 4 * phi)
+            f = word(0x101 + 4 * phi)
+            delays.append([(d >> (8 * i)) & 0xFF for i in range(4)])
+            fwd.append([(f >> (8 * i)) & 0xFF for i in range(4)])
+            tail.append(word(0x102 + 4 * phi))
+            mask = 0
+            for w in range(max(1, cfg.m_max // 32)):
+                mask |= word(0x400 + 4 * phi + w) << (32 * w)
+            tmask.append(mask & ((1 << cfg.m_max) - 1))
+            row = []
+            for k in range(8):
+                e = word(0x800 + 8 * phi + k)
+                row.append((e & 0xF, (e >> 4) & 0xFF, (e >> 12) & 0x7, (e >> 16) & 0x7F))
+            bankmap.append(row)
+        return cls(m, t, delays, fwd, tail, tmask, punct, bankmap)
+
+    def v_sent(self, rate, index_in_frame):
+        return (self.punct[rate] >> (index_in_frame % RATE_PERIOD[rate])) & 1
+
+    def bank_conflict(self, phase):
+        banks = [entry[0] for entry in self.bankmap[phase]]
+        return len(set(banks)) != len(banks)
+
+
+# ENCODER CORE
+class EncoderState:
+    """Transposed encoder of all lanes; f is one int holding m_max words of `lanes` bits."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.width = cfg.lanes
+        self.f = 0
+
+    def clear(self):
+        self.f = 0
+
+    def _fold(self, x):
+        words = self.cfg.m_max
+        while words > 1:
+            words //= 2
+            shift = words * self.width
+            x = (x >> shift) ^ (x & ((1 << shift) - 1))
+        return x
+
+    def expand(self, mask):
+        lane_ones = self.cfg.lane_mask
+        out = 0
+        k = 0
+        while mask:
+            if mask & 1:
+                out |= lane_ones << (k * self.width)
+            mask >>= 1
+            k += 1
+        return out
+
+    def tail_bit(self, expanded_mask):
+        return self._fold(self.f & expanded_mask)
+
+    def step(self, code, phase, u):
+        width = self.width
+        v = self.f & self.cfg.lane_mask
+        f = self.f >> width
+        fwd = code.fwd[phase]
+        for i in (1, 2, 3):
+            f ^= u << ((fwd[i] - 1) * width)
+        f ^= v << ((fwd[0] - 1) * width)
+        f ^= v << ((code.m - 1) * width)
+        self.f = f
+        return v
+
+
+def lanes_to_words(bits):
+    """(n, lanes) 0/1 array to a list of lane words."""
+    bits = np.asarray(bits, dtype=np.uint64)
+    weights = np.left_shift(np.uint64(1), np.arange(bits.shape[1], dtype=np.uint64))
+    return [int(x) for x in (bits * weights).sum(axis=1)]
+
+
+def words_to_lanes(words, lanes):
+    words = np.asarray(words, dtype=np.uint64)
+    return ((words[:, None] >> np.arange(lanes, dtype=np.uint64)[None, :]) & np.uint64(1)).astype(np.uint8)
+
+
+def encode(code, u_bits, terminated=True, cfg=None, start_phase=0, state=None):
+    """Encode one chain of information steps.
+
+    u_bits is (n, lanes) of 0/1. Returns (u, v, term_fail), u and v (n + tau, lanes),
+    tail steps included when terminated.
+    """
+    u_bits = np.asarray(u_bits)
+    lanes = u_bits.shape[1]
+    if cfg is None:
+        m_max = 1 << max(4, (code.m - 1).bit_length())
+        cfg = Config.default(lanes=lanes, m_max=m_max, t_max=min(64, m_max // 2))
+    enc = state or EncoderState(cfg)
+    u_words = lanes_to_words(u_bits)
+    out_u, out_v = [], []
+    phase = start_phase
+    for u in u_words:
+        out_u.append(u)
+        out_v.append(enc.step(code, phase, u))
+        phase = (phase + 1) % code.t
+    term_fail = False
+    if terminated:
+        for _ in range(code.tail[phase]):
+            u = enc.tail_bit(enc.expand(code.tmask[phase]))
+            out_u.append(u)
+            out_v.append(enc.step(code, phase, u))
+            phase = (phase + 1) % code.t
+        term_fail = enc.f != 0
+    return words_to_lanes(out_u, lanes), words_to_lanes(out_v, lanes), term_fail
+
+
+# DECODER CORE
+def _min_sum(inputs, offset, fixed):
+    """Offset min-sum over six edges; inputs (6, n, lanes)."""
+    mag = np.abs(inputs)
+    neg = inputs < 0
+    parity = np.logical_xor.reduce(neg, axis=0)
+    first = np.argmin(mag, axis=0)
+    min1 = np.take_along_axis(mag, first[None], axis=0)[0]
+    rest = mag.copy()
+    np.put_along_axis(rest, first[None], np.inf if not fixed else MSG_MAX + 1, axis=0)
+    min2 = rest.min(axis=0)
+    edges = np.arange(6).reshape(6, 1, 1)
+    out = np.where(edges == first[None], min2[None], min1[None]) - offset
+    out = np.maximum(out, 0)
+    return np.where(parity[None] ^ neg, -out, out)
+
+
+def decode_fixed(code, llr_u, llr_v, num_proc, offset, slots=None, since=None, erase=None, m_max=None,
+                 fixed=True, posterior=False, phases=None):
+    """Decode one chain, positions t = 0..n-1 counted from the chain start.
+
+    llr_u and llr_v are (n, lanes) channel LLRs (0 at punctured v). slots gives the step slots
+    (consecutive by default), since, erase and phases the per-step context. Returns the hard decisions
+    (hard_u, hard_v) of the last processor, and the posteriors when asked. With fixed=False the
+    same schedule runs in floating point, with no saturation, for the accuracy study.
+    """
+    llr_u = np.asarray(llr_u)
+    llr_v = np.asarray(llr_v)
+    n, lanes = llr_u.shape
+    if m_max is None:
+        m_max = max(16, 1 << (code.m - 1).bit_length())
+    positions = np.arange(n)
+    slots = positions if slots is None else np.asarray(slots)
+    since = np.minimum(positions, m_max) if since is None else np.asarray(since)
+    erase = np.zeros(n, bool) if erase is None else np.asarray(erase, bool)
+    dtype = np.int32 if fixed else np.float64
+    lam_u = llr_u.astype(dtype)
+    lam_v = llr_v.astype(dtype)
+    limit = MSG_MAX if fixed else np.inf
+    masked_value = np.where(erase, 0, MSG_MAX if fixed else 1e9).astype(dtype)[:, None]
+
+    # edge geometry of every check: D0, DM, DA, U1, U2, U3
+    phase = positions % code.t if phases is None else np.asarray(phases)
+    table = np.array(code.delays[:code.t])
+    delay = np.stack([np.zeros(n, int), np.full(n, code.m), table[phase, 0], table[phase, 1],
+                      table[phase, 2], table[phase, 3]])
+    target = positions[None] - delay
+    masked = delay > since[None]
+    safe = np.clip(target, 0, n - 1)
+    deliver = ~masked & (target >= 0)
+    deliver &= (slots[None] - slots[safe]) <= m_max
+
+    v2c_v = [lam_v.copy() for _ in range(3)]
+    v2c_u = [lam_u.copy() for _ in range(3)]
+    hard_u = (lam_u < 0).astype(np.uint8)
+    hard_v = (lam_v < 0).astype(np.uint8)
+    post_u, post_v = lam_u, lam_v
+    for _ in range(num_proc):
+        sources = [v2c_v[0], v2c_v[1], v2c_v[2], v2c_u[0], v2c_u[1], v2c_u[2]]
+        inputs = np.stack([sources[e][safe[e]] for e in range(6)]).astype(np.float64 if not fixed else np.int32)
+        inputs = np.where(masked[:, :, None], masked_value[None], inputs)
+        c2v = _min_sum(inputs, offset, fixed).astype(dtype)
+        c_v = [np.zeros((n, lanes), dtype) for _ in range(3)]
+        c_u = [np.zeros((n, lanes), dtype) for _ in range(3)]
+        for e, slot in enumerate([c_v[0], c_v[1], c_v[2], c_u[0], c_u[1], c_u[2]]):
+            ok = deliver[e]
+            slot[target[e][ok]] = c2v[e][ok]
+        post_v = lam_v + c_v[0] + c_v[1] + c_v[2]
+        post_u = lam_u + c_u[0] + c_u[1] + c_u[2]
+        v2c_v = [np.clip(post_v - c_v[i], -limit, limit) for i in range(3)]
+        v2c_u = [np.clip(post_u - c_u[i], -limit, limit) for i in range(3)]
+        hard_u = (post_u < 0).astype(np.uint8)
+        hard_v = (post_v < 0).astype(np.uint8)
+    if posterior:
+        return hard_u, hard_v, post_u, post_v
+    return hard_u, hard_v
+
+
+# FRAMES AND RECORDS
+@dataclass
+class Descriptor:
+    path: int
+    length: int
+    slot: int
+    rate: int
+    term: int
+    tag: int
+    code: Code
+    fresh: bool
+    push_cycle: int
+    active: int = 0
+    offset: int = 0
+    index: int = 0
+
+
+@dataclass
+class Record:
+    desc: Descriptor
+    status: int = 0
+    steps: int = 0
+    corrected: int = 0
+    unsat: int = 0
+    done_cycle: int = None
+    done_late: int = None     # latest completion when it depends on the sink
+    popped: bool = False
+    pop_cycle: int = None
+    refused_pops: list = field(default_factory=list)
+
+    def words(self):
+        word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
+        return [word0, self.steps & 0xFFFFFFFF, self.corrected & 0xFFFFFFFF, self.unsat & 0xFFFFFFFF]
+
+
+def decode_push(data):
+    return {"slot": data & 1, "rate": (data >> 1) & 3, "term": (data >> 3) & 1, "tag": (data >> 16) & 0xFFFF}
+
+
+class ModelError(Exception):
+    pass
+
+
+# ENCODER PATH
+@dataclass
+class Half:
+    data: int
+    sof: int = 0
+    eof: int = 0
+    mrk: int = 0
+    tag: int = 0
+    record: Record = None
+    info_cycle: int = None
+    step: int = 0
+    first: bool = False  # information half of its step
+
+
+class EncoderPath:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.state = EncoderState(cfg)
+        self.records = []
+        self.hard_reset(0)
+
+    def hard_reset(self, cycle):
+        self.records = []
+        self.queue = []
+        self.current = None
+        self.halves = []
+        self.dropping = False
+        self.mid_frame = False
+        self.in_reset = False
+        self.phase = 0
+        self.events = []
+        self.info_log = []
+        self.nondata = 0
+        self.irregular = True
+
+    def push(self, desc):
+        record = Record(desc, status=ST_TERMINATED if desc.term else 0)
+        self.records.append(record)
+        self.queue.append(record)
+        return record
+
+    def pending(self):
+        return [r for r in self.records if r.done_cycle is None]
+
+    def head_record(self):
+        return next((r for r in self.records if not r.popped), None)
+
+    def open_chain(self, cycle):
+        """(slot, close cycle) of the chain open at `cycle`, close None while it is still open."""
+        accepted = [r for r in self.records if r.desc.push_cycle <= cycle]
+        start = max((i for i, r in enumerate(accepted) if r.desc.fresh), default=None)
+        if start is None:
+            return None
+        for record in accepted[start:]:
+            if record.desc.term or record.status & ST_ABORTED:
+                return (record.desc.slot, record.done_cycle)
+        return (accepted[start].desc.slot, None)
+
+    def maybe_full(self, cycle, depth):
+        if len(self.pending()) < depth:
+            return False
+        return True if len(self.queue) >= depth else None
+
+    def soft_reset(self, cycle):
+        for record in self.records:
+            if record.done_cycle is None:
+                record.status = ST_ABORTED | (record.status & ST_TERMINATED)
+                record.steps = 0
+                record.done_cycle = cycle
+                self.events.append((cycle, CNT_ENC_FRAMES, 1))
+        self.dropping = self.mid_frame
+        self.mid_frame = False
+        self.queue = []
+        self.current = None
+        self.halves = []
+        self.irregular = True
+
+    # steps
+    def _emit(self, frame, u, marker, info_cycle, tail=False):
+        record = frame["record"]
+        desc = record.desc
+        index = frame["steps"]
+        first = index == 0
+        v = self.state.step(desc.code, self.phase, u)
+        if info_cycle is None:
+            self.nondata += 1
+        halves = [Half(u, sof=int(first), mrk=int(marker), tag=desc.tag if first else 0,
+                       record=record, info_cycle=info_cycle, step=index, first=True)]
+        if desc.code.v_sent(desc.rate, index):
+            halves.append(Half(v, record=record, info_cycle=info_cycle, step=index))
+        self.halves.extend(halves)
+        self.phase = (self.phase + 1) % desc.code.t
+        frame["steps"] += 1
+        return halves
+
+    def _start(self, cycle):
+        if not self.queue:
+            raise ModelError("information beat taken with no open encoder descriptor")
+        record = self.queue.pop(0)
+        if record.desc.fresh:
+            self.state.clear()
+            self.phase = 0
+        self.current = {"record": record, "steps": 0, "data": 0, "excess": False}
+
+    def _finish_data(self, cycle):
+        frame = self.current
+        record = frame["record"]
+        desc = record.desc
+        while frame["data"] < desc.length:
+            frame["data"] += 1
+            self._emit(frame, 0, 0, None)
+        last = []
+        if desc.term:
+            tau = desc.code.tail[self.phase]
+            expanded = {}
+            for _ in range(tau):
+                mask = desc.code.tmask[self.phase]
+                if mask not in expanded:
+                    expanded[mask] = self.state.expand(mask)
+                u = self.state.tail_bit(expanded[mask])
+                last = self._emit(frame, u, 0, None, tail=True)
+            if self.state.f != 0:
+                record.status |= ST_TERM_FAIL
+        if frame["steps"] == 0:
+            raise ModelError("frame with no steps")
+        self.halves[-1].eof = 1
+        record.steps = frame["steps"]
+
+    def info(self, cycle, data, user, last):
+        entry = {"cycle": cycle, "nondata": self.nondata, "irregular": self.irregular, "push": None}
+        self.info_log.append(entry)
+        self.nondata = 0
+        self.irregular = False
+        if self.dropping:
+            self.dropping = not last
+            entry["irregular"] = self.irregular = True
+            return
+        if self.current is None:
+            self._start(cycle)
+        frame = self.current
+        record = frame["record"]
+        entry["push"] = record.desc.push_cycle
+        if frame["excess"]:
+            entry["irregular"] = self.irregular = True
+            if last:
+                self.current = None
+                self.mid_frame = False
+            return
+        frame["data"] += 1
+        self._emit(frame, data & self.cfg.lane_mask, user & 1, cycle)
+        self.mid_frame = not last
+        if last or frame["data"] == record.desc.length:
+            if last and frame["data"] < record.desc.length:
+                record.status |= ST_SHORT
+            if not last:
+                record.status |= ST_LONG
+                frame["excess"] = True
+                self.irregular = True
+            self._finish_data(cycle)
+            if last:
+                self.current = None
+
+    def half_taken(self, cycle, half):
+        if half.eof:
+            record = half.record
+            record.done_cycle = cycle
+            self.events.append((cycle, CNT_ENC_FRAMES, 1))
+            if record.status & ST_SHORT:
+                self.events.append((cycle, CNT_ENC_SHORT, 1))
+            if record.status & ST_LONG:
+                self.events.append((cycle, CNT_ENC_LONG, 1))
+            if record.status & ST_TERM_FAIL:
+                self.events.append((cycle, CNT_TERM_FAIL, 1))
+
+
+# REGISTERS
+class EventLog:
+    """Counter or flag history; a read near an event may see either value."""
+
+    def __init__(self):
+        self.events = []
+        self.clears = []
+
+    def add(self, cycle, amount=1):
+        self.events.append((cycle, amount))
+
+    def clear(self, cycle):
+        self.clears.append(cycle)
+
+    def window(self, cycle, slack):
+        """Possible values at a read in `cycle`: (low, high)."""
+        base = max([c for c in self.clears if c < cycle], default=-1)
+        low = sum(a for c, a in self.events if base < c <= cycle - slack)
+        high = sum(a for c, a in self.events if base - slack < c <= cycle)
+        return low, high
+
+
+class Registers:
+    def __init__(self, cfg, paths):
+        self.cfg = cfg
+        self.paths = paths  # [encoder, decoder]
+        self.epochs = []    # (first cycle, counters, irq) per hard reset
+        self.reset(0)
+
+    def reset(self, cycle):
+        cfg = self.cfg
+        self.slot_words = [{}, {}]
+        self.slot_valid = [0, 0]
+        self.slot_gen = [0, 0]
+        self.slot_code = [None, None]
+        self.counters = [EventLog() for _ in range(NUM_CNT)]
+        self.irq = [EventLog() for _ in range(IRQ_W)]
+        self.epochs.append((cycle, self.counters, self.irq))
+        self.irq_enable = 0
+        self.ctrl = 0
+        self.active = cfg.num_proc
+        self.offset = 1
+        self.desc_len = [0, 0]
+        self.tbl_addr = 0
+        self.last_term = [1, 1]  # previous accepted descriptor per path was terminated
+        self.last_slot = [0, 0]
+        self.last_desc = [None, None]
+        self.reserved = [0, 0]   # completion entries reserved and not popped
+
+    def event(self, cycle, counter, amount=1):
+        self.counters[counter].add(cycle, amount)
+        if counter < IRQ_W:
+            self.irq[counter].add(cycle, 1)
+
+    def event_at(self, cycle, counter, amount=1):
+        """Event found after the run, logged in the counters that were live at `cycle`."""
+        start, counters, irq = max((e for e in self.epochs if e[0] <= cycle), key=lambda e: e[0],
+                                   default=self.epochs[0])
+        counters[counter].add(cycle, amount)
+        if counter < IRQ_W:
+            irq[counter].add(cycle, 1)
+
+    # slot lock
+    def slot_busy(self, slot, cycle, slack=4):
+        """True, False, or None when a frame completed too close to the cycle to tell."""
+        near = False
+        for path in self.paths:
+            for record in path.records:
+                if record.desc.slot != slot or record.desc.push_cycle > cycle:
+                    continue
+                if record.done_cycle is None or record.done_cycle >= cycle:
+                    return True
+                if record.done_cycle >= cycle - slack:
+                    near = True
+            chain = path.open_chain(cycle)
+            if chain is not None and chain[0] == slot:
+                if chain[1] is None or chain[1] >= cycle:
+                    return True
+                near = True
+        return None if near else False
+
+    def write(self, cycle, addr, data):
+        """Apply a write; returns the expected response or None when either is possible."""
+        cfg = self.cfg
+        if addr == CTRL:
+            old = self.ctrl
+            self.ctrl = data & 3
+            for bit, path in ((0, self.paths[0]), (1, self.paths[1])):
+                if (self.ctrl >> bit) & 1 and not (old >> bit) & 1:
+                    path.soft_reset(cycle)
+                    path.in_reset = True
+                    self.last_term[bit] = 1
+                if not (self.ctrl >> bit) & 1:
+                    if (old >> bit) & 1 and hasattr(path, "soft_release"):
+                        path.soft_release(cycle)
+                    path.in_reset = False
+            return OKAY
+        if addr == DEC_CFG:
+            active = data & 0xFF
+            if active == 0 or active > cfg.num_proc:
+                return SLVERR
+            self.active = active
+            self.offset = (data >> 8) & 0x1F
+            return OKAY
+        if addr == IRQ_STATUS:
+            for bit in range(IRQ_W):
+                if (data >> bit) & 1:
+                    self.irq[bit].clear(cycle)
+            return OKAY
+        if addr == IRQ_ENABLE:
+            self.irq_enable = data & ((1 << IRQ_W) - 1)
+            return OKAY
+        if COUNTERS <= addr < COUNTERS + 4 * NUM_CNT:
+            self.counters[(addr - COUNTERS) // 4].clear(cycle)
+            return OKAY
+        if addr in (ENC_DESC_LEN, DEC_DESC_LEN):
+            self.desc_len[addr == DEC_DESC_LEN] = data & 0xFFFFFF
+            return OKAY
+        if addr in (ENC_DESC_PUSH, DEC_DESC_PUSH):
+            return self.push(cycle, int(addr == DEC_DESC_PUSH), data)
+        if addr in (ENC_CMPL_POP, DEC_CMPL_POP):
+            return self.pop(cycle, int(addr == DEC_CMPL_POP))
+        if addr == TBL_ADDR:
+            self.tbl_addr = data & 0x1FFFF
+            return OKAY
+        if addr == TBL_DATA:
+            slot = (self.tbl_addr >> 16) & 1
+            index = self.tbl_addr & 0xFFFF
+            self.tbl_addr = (self.tbl_addr & 0x10000) | ((index + 1) & 0xFFFF)
+            if slot_word_mask(cfg, index) is None:
+                self.event(cycle, CNT_SLOT_LOCKED)
+                return SLVERR
+            return self.table_change(cycle, slot, lambda: self.table_store(slot, index, data))
+        if addr == TBL_COMMIT:
+            slot = data & 1
+            return self.table_change(cycle, slot, lambda: self.table_commit(slot))
+        return SLVERR
+
+    def table_store(self, slot, index, data):
+        self.slot_words[slot][index] = data & slot_word_mask(self.cfg, index)
+        self.slot_valid[slot] = 0
+
+    def table_commit(self, slot):
+        self.slot_valid[slot] = 1
+        self.slot_gen[slot] = (self.slot_gen[slot] + 1) & 0xFF
+        self.slot_code[slot] = Code.from_words(self.slot_words[slot], self.cfg)
+
+    def table_change(self, cycle, slot, action):
+        busy = self.slot_busy(slot, cycle)
+        if busy:
+            self.event(cycle, CNT_SLOT_LOCKED)
+            return SLVERR
+        if busy is None:
+            return ("either", action, lambda: self.event(cycle, CNT_SLOT_LOCKED))
+        action()
+        return OKAY
+
+    def push(self, cycle, path_index, data):
+        cfg = self.cfg
+        fields = decode_push(data)
+        path = self.paths[path_index]
+        length = self.desc_len[path_index]
+        depth = cfg.dec_desc_depth if path_index else cfg.enc_desc_depth
+        refuse = (path.in_reset or length == 0 or not self.slot_valid[fields["slot"]]
+                  or (not self.last_term[path_index] and self.last_slot[path_index] != fields["slot"])
+                  or self.reserved[path_index] >= cfg.cmpl_depth)
+        maybe_full = path.maybe_full(cycle, depth)
+
+        def accept():
+            fresh = bool(self.last_term[path_index])
+            active, offset = self.active, self.offset
+            if not fresh and self.last_desc[path_index] is not None:
+                active, offset = self.last_desc[path_index].active, self.last_desc[path_index].offset
+            desc = Descriptor(path_index, length, fields["slot"], fields["rate"], fields["term"], fields["tag"],
+                              self.slot_code[fields["slot"]], fresh, cycle, active, offset)
+            path.push(desc)
+            self.last_desc[path_index] = desc
+            self.last_term[path_index] = fields["term"]
+            self.last_slot[path_index] = fields["slot"]
+            self.reserved[path_index] += 1
+
+        def refuse_action():
+            self.event(cycle, CNT_DESC_REFUSED)
+
+        if refuse or maybe_full is True:
+            refuse_action()
+            return SLVERR
+        if maybe_full is None:
+            return ("either", accept, refuse_action)
+        accept()
+        return OKAY
+
+    def pop(self, cycle, path_index):
+        path = self.paths[path_index]
+        head = path.head_record()
+        if head is None or head.done_cycle is None or head.done_cycle > cycle + 4:
+            return SLVERR
+        if head.done_cycle >= cycle - 4 or path_index == 1:
+            # Decoder records may complete late (closing beats), so the run's end checks the pop times.
+            def take():
+                head.popped = True
+                head.pop_cycle = cycle
+                self.reserved[path_index] -= 1
+
+            def refused():
+                head.refused_pops.append(cycle)
+            return ("either", take, refused)
+        head.popped = True
+        self.reserved[path_index] -= 1
+        return OKAY
+
+    def tbl_read(self):
+        slot = (self.tbl_addr >> 16) & 1
+        index = self.tbl_addr & 0xFFFF
+        self.tbl_addr = (self.tbl_addr & 0x10000) | ((index + 1) & 0xFFFF)
+        mask = slot_word_mask(self.cfg, index)
+        if mask is None:
+            return 0, None
+        return self.slot_words[slot].get(index, 0) & mask, OKAY
+
+
+# DECODER PATH
+def unpack_llrs(tdata, count):
+    """The first `count` 6-bit LLRs of a beat, sign-extended, -32 saturated to -31."""
+    raw = np.frombuffer(int(tdata).to_bytes(6 * count // 8 + 1, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[:6 * count].reshape(count, 6).astype(np.int32)
+    values = bits @ (1 << np.arange(6, dtype=np.int32))
+    values = np.where(values >= 32, values - 64, values)
+    return np.maximum(values, -LLR_MAX)
+
+
+def pack_bits(bits):
+    return int(np.sum(np.asarray(bits, dtype=object) << np.arange(len(bits), dtype=object))) if len(bits) else 0
+
+
+def unpack_packed_user(user):
+    return {"partial": user & 1, "sof": [(user >> 1) & 1, (user >> 2) & 1], "eof": [(user >> 3) & 1, (user >> 4) & 1],
+            "mrk": [(user >> 5) & 1, (user >> 6) & 1], "tag": [(user >> 7) & 0xFFFF, (user >> 23) & 0xFFFF]}
+
+
+@dataclass(eq=False)
+class DecStep:
+    frame: object
+    index: int        # step within its frame, tail included
+    phase: int
+    marker: int
+    llr_u: np.ndarray
+    v_sent: bool
+    llr_v: np.ndarray = None
+    arrival: int = None
+    slot: int = None  # None while incomplete, -1 when discarded
+    segment: object = None
+    hard_u: np.ndarray = None
+    hard_v: np.ndarray = None
+
+    @property
+    def data(self):
+        return self.index < self.frame.desc.length
+
+
+@dataclass(eq=False)
+class DecSegment:
+    """Steps received back to back inside one chain; a break starts a new segment."""
+    code: Code
+    active: int
+    offset: int
+    erase: bool
+    steps: list = field(default_factory=list)
+
+
+@dataclass(eq=False)
+class DecFrame:
+    record: Record
+    desc: Descriptor
+    phase: int        # phase of the first step
+    expected: int     # information and tail steps
+    epoch: int
+    steps: list = field(default_factory=list)
+    pending: DecStep = None
+    end_cycle: int = None
+    short: bool = False
+    overflow: bool = False
+
+
+class DecoderPath:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.frames = []   # bound frames of the whole run, every epoch
+        self.cuts = []     # (cycle, hard) of every reset
+        self.beats = []    # decoded beats seen in the trace
+        self.records_seen = []
+        self.expected = []
+        self._clear()
+        self.rst_low = False
+
+    # state
+    def hard_reset(self, cycle):
+        self.cuts.append((cycle, True))
+        self._clear()
+
+    def _clear(self):
+        self.records = []
+        self.queue = []
+        self.events = []
+        self.in_reset = False
+        self.rst_low = True
+        self.release = -1
+        self._flush()
+
+    def _flush(self):
+        self.frame = None
+        self.state = "drop"    # drop: wait for sof, nodesc: count and wait for sof, excess: wait for eof
+        self.chain = None
+        self.last_slot = None
+        self.held = []
+        self.last_bind = -100
+        self.last_taken = 0    # descriptors the last frame start took off the queue
+
+    def rst_release(self, cycle):
+        self.rst_low = False
+
+    def push(self, desc):
+        record = Record(desc, status=ST_TERMINATED if desc.term else 0)
+        self.records.append(record)
+        self.records_seen.append(record)
+        self.queue.append(record)
+        return record
+
+    def head_record(self):
+        return next((r for r in self.records if not r.popped), None)
+
+    def open_chain(self, cycle):
+        return EncoderPath.open_chain(self, cycle)
+
+    def maybe_full(self, cycle, depth):
+        if len(self.queue) < depth:
+            return False
+        return None if self.last_bind >= cycle - 4 else True
+
+    def queued(self, cycle):
+        """Possible queued-descriptor counts for a read in `cycle`."""
+        count = len(self.queue)
+        if self.last_bind >= cycle - 4:
+            return set(range(count, count + self.last_taken + 1))
+        return {count}
+
+    def soft_reset(self, cycle):
+        for record in self.records:
+            if record.done_cycle is None or record.done_cycle > cycle:
+                record.status = ST_ABORTED | (record.status & ST_TERMINATED)
+                record.steps = record.corrected = record.unsat = 0
+                record.done_cycle = cycle
+                record.done_late = None
+                self.events.append((cycle, CNT_DEC_FRAMES, 1))
+        self.queue = []
+        self.cuts.append((cycle, False))
+        self._flush()
+
+    def soft_release(self, cycle):
+        self.release = cycle
+
+    def event(self, cycle, counter, amount=1):
+        self.events.append((cycle, counter, amount))
+
+    # chain context
+    def _chain_for(self, desc):
+        if desc.fresh or self.chain is None:
+            self.chain = {"phase": 0, "segment": None, "broken": False}
+        return self.chain
+
+    def _advance(self, desc):
+        """Phase of the descriptor's first step and its expected step count, tail included."""
+        chain = self._chain_for(desc)
+        code = desc.code
+        phase = chain["phase"]
+        expected = desc.length
+        if desc.term:
+            expected += code.tail[(phase + desc.length) % code.t]
+        chain["phase"] = (phase + expected) % code.t
+        return phase, expected
+
+    def _break(self):
+        if self.chain is not None:
+            self.chain["segment"] = None
+            self.chain["broken"] = True
+
+    # binding
+    def _bind(self, cycle, tag):
+        compares = 0
+        while self.queue:
+            head = self.queue[0]
+            distance = (tag - head.desc.tag) & 0xFFFF
+            if distance == 0:
+                self.queue.pop(0)
+                self.last_bind = cycle + compares
+                self.last_taken = compares + 1
+                phase, expected = self._advance(head.desc)
+                self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts))
+                self.frames.append(self.frame)
+                self.state = "frame"
+                return
+            if distance >= 0x8000:
+                break
+            self.queue.pop(0)
+            compares += 1
+            self._advance(head.desc)
+            self._break()
+            head.status = ST_LOST | (head.status & ST_TERMINATED)
+            head.done_cycle = cycle + compares
+            self.last_bind = cycle + compares
+            self.last_taken = compares
+            self.event(cycle + compares, CNT_DEC_LOST)
+            self.event(cycle + compares, CNT_DEC_FRAMES)
+        self.state = "nodesc"
+
+    def _end_frame(self, cycle, short):
+        frame = self.frame
+        if frame.pending is not None:
+            frame.pending.slot = -1
+            frame.pending = None
+        frame.end_cycle = cycle
+        record = frame.record
+        record.steps = len(frame.steps)
+        if short or len(frame.steps) < frame.expected:
+            frame.short = True
+            record.status |= ST_SHORT
+            self._break()
+        if frame.steps:
+            record.done_cycle = frame.steps[-1].slot + D_RX + self.cfg.dec_latency
+        else:
+            # A frame with no complete step has nothing to wait for; its record may leave at once.
+            record.done_cycle = cycle
+            record.done_late = cycle + D_RX + self.cfg.dec_latency + 8
+        self.frame = None
+        self.state = "drop"
+
+    def _complete(self, cycle, step):
+        frame = self.frame
+        chain = self.chain
+        step.arrival = cycle
+        step.slot = cycle if self.last_slot is None else max(cycle, self.last_slot + 1)
+        self.last_slot = step.slot
+        segment = chain["segment"]
+        if segment is None:
+            desc = frame.desc
+            segment = DecSegment(desc.code, desc.active, desc.offset, chain["broken"])
+            chain["segment"] = segment
+        elif step.slot != segment.steps[-1].slot + 1:
+            frame.record.status |= ST_UNDERRUN
+            self.event(step.slot + D_RX, CNT_UNDERRUN)
+        step.segment = segment
+        segment.steps.append(step)
+        frame.steps.append(step)
+
+    def _half(self, cycle, values, marker, eof):
+        """One half of a bound frame; returns the step it belongs to."""
+        frame = self.frame
+        desc = frame.desc
+        step = frame.pending
+        if step is None:
+            index = len(frame.steps)
+            step = DecStep(frame, index, (frame.phase + index) % desc.code.t, marker, values,
+                           bool(desc.code.v_sent(desc.rate, index)))
+            if step.v_sent:
+                frame.pending = step
+            else:
+                step.llr_v = np.zeros_like(values)
+                self._complete(cycle, step)
+        else:
+            step.llr_v = values
+            frame.pending = None
+            self._complete(cycle, step)
+        if frame.pending is None and len(frame.steps) == frame.expected:
+            if eof:
+                self._end_frame(cycle, False)
+            else:
+                frame.record.status |= ST_LONG
+                self._end_frame(cycle, False)
+                self.state = "excess"
+        elif eof:
+            self._end_frame(cycle, True)
+        return step
+
+    # LLR beats
+    def _held(self, cycle):
+        self.held = [(c, steps) for c, steps in self.held
+                     if any(step.slot is None or step.slot >= cycle for step in steps)]
+        return sum(1 for c, _ in self.held if c < cycle)
+
+    def llr(self, cycle, tdata, tuser, tlast):
+        if self.rst_low or self.in_reset or cycle <= self.release:
+            return
+        lanes = self.cfg.lanes
+        if self._held(cycle) >= self.cfg.llr_buf_depth:
+            self.event(cycle, CNT_OVERRUN)
+            if self.frame is not None:
+                self.frame.record.status |= ST_OVERRUN
+                self._end_frame(cycle, True)
+            self.state = "drop"
+            return
+        user = unpack_packed_user(tuser)
+        count = 1 if user["partial"] else 2
+        values = unpack_llrs(tdata, count * lanes)
+        carried = []
+        dropped = False
+        for h in range(count):
+            if user["sof"][h]:
+                if self.frame is not None:
+                    self._end_frame(cycle, True)
+                self._bind(cycle, user["tag"][h])
+            if self.state == "frame":
+                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h])
+                if not carried or carried[-1] is not step:
+                    carried.append(step)
+                continue
+            if self.state == "nodesc":
+                dropped = True
+            elif self.state == "excess" and user["eof"][h]:
+                self.state = "drop"
+        if dropped:
+            self.event(cycle, CNT_NO_DESC)
+        if carried:
+            self.held.append((cycle, carried))
+
+    def decoded(self, cycle, tdata, tuser, tlast):
+        self.beats.append((cycle, tdata, tuser, tlast))
+
+    # decisions and statistics
+    def decide(self):
+        cfg = self.cfg
+        segments = {}
+        for frame in self.frames:
+            for step in frame.steps:
+                segments.setdefault(id(step.segment), step.segment)
+        for segment in segments.values():
+            steps = segment.steps
+            n = len(steps)
+            llr_u = np.stack([step.llr_u for step in steps])
+            llr_v = np.stack([step.llr_v for step in steps])
+            slots = np.array([step.slot for step in steps])
+            phases = np.array([step.phase for step in steps])
+            since = np.minimum(np.arange(n), cfg.m_max)
+            erase = np.full(n, segment.erase) & (since < cfg.m_max)
+            hard_u, hard_v = decode_fixed(segment.code, llr_u, llr_v, segment.active, segment.offset, slots=slots,
+                                          since=since, erase=erase, m_max=cfg.m_max, phases=phases)
+            unsat = syndrome_count(segment.code, hard_u, hard_v, phases)
+            for k, step in enumerate(steps):
+                step.hard_u = hard_u[k]
+                step.hard_v = hard_v[k]
+                step.unsat = int(unsat[k])
+
+    def statistics(self, frame):
+        corrected = 0
+        unsat = 0
+        for step in frame.steps:
+            corrected += int(np.sum(step.hard_u != (step.llr_u < 0)))
+            if step.v_sent:
+                corrected += int(np.sum(step.hard_v != (step.llr_v < 0)))
+            unsat += step.unsat
+        return corrected, unsat
+
+    # output FIFO
+    def expected_beats(self, dstall):
+        """Decoded beats in order: (cycle, tdata, tuser, tlast, earliest cycle, step or frame, closing)."""
+        cfg = self.cfg
+        depth = cfg.out_fifo_depth
+        latency = D_RX + cfg.dec_latency
+        port = cfg.lat_dec_port
+        beats = []
+        state = {"taken": [], "last_take": -10, "last_write": -10}
+
+        def take_cycle(write):
+            cycle = max(write + D_OUT, state["last_take"] + 1)
+            earliest = cycle
+            while cycle in dstall:
+                cycle += 1
+            state["last_take"] = cycle
+            state["last_write"] = write
+            state["taken"].append(cycle)
+            return earliest, cycle
+
+        def held(cycle):
+            state["taken"] = [b for b in state["taken"] if b >= cycle]
+            return len(state["taken"])
+
+        def closing_cycle(first):
+            cycle = max(first, state["last_write"] + 1)
+            if held(cycle) >= depth:
+                cycle = max(cycle, state["taken"][len(state["taken"]) - depth] + 1)
+            return cycle
+
+        def close(cycle, frame):
+            earliest, out = take_cycle(cycle)
+            user = 1 << 2 | frame.desc.tag << 15
+            beats.append((out, 0, user, 1, earliest, frame, True, frame.epoch))
+            frame.close_write = cycle
+
+        closes = []
+        for frame in self.frames:
+            frame.overflow = False
+            frame.close_write = None
+        writes = [step for frame in self.frames for step in frame.steps if step.data]
+        epoch = None
+        for step in writes + [None]:
+            write = None if step is None else step.slot + latency
+            if step is not None and step.frame.epoch != epoch:
+                while closes:
+                    close(closing_cycle(closes[0][1]), closes.pop(0)[0])
+                state["taken"] = []
+                state["last_take"] = -10
+                epoch = step.frame.epoch
+            while closes:
+                cycle = closing_cycle(closes[0][1])
+                if write is not None and cycle > write:
+                    break
+                close(cycle, closes.pop(0)[0])
+            if step is None:
+                break
+            frame = step.frame
+            if frame.overflow:
+                continue
+            if held(write) >= depth - 1:
+                frame.overflow = True
+                closes.append((frame, write))
+                while closes:
+                    cycle = closing_cycle(closes[0][1])
+                    if cycle > write:
+                        break
+                    close(cycle, closes.pop(0)[0])
+                continue
+            earliest, out = take_cycle(write)
+            last = step.index == frame.desc.length - 1 or (frame.short and step is frame.last_data)
+            err = int(frame.short and last)
+            wait = min(WAIT_MAX, out - step.arrival - port)
+            user = step.marker | int(step.index == 0) << 1 | err << 2 | wait << 3 | frame.desc.tag << 15
+            beats.append((out, pack_bits(step.hard_u), user, int(last), earliest, step, False, frame.epoch))
+
+        # resets flush the FIFO and the pipeline
+        kept = []
+        for beat in beats:
+            cut = self.cuts[beat[7]] if beat[7] < len(self.cuts) else None
+            if cut is not None and (beat[0] >= cut[0] if cut[1] else beat[0] > cut[0]):
+                continue
+            kept.append(beat)
+        return kept
+
+    def finish(self, checker):
+        cfg = self.cfg
+        for frame in self.frames:
+            data = [step for step in frame.steps if step.data]
+            frame.last_data = data[-1] if data else None
+        self.decide()
+        self.expected = self.expected_beats(checker.dstall)
+
+        # records and their counter events
+        for frame in self.frames:
+            record = frame.record
+            if record.status & (ST_ABORTED | ST_LOST) or frame.end_cycle is None:
+                continue
+            cut = self.cuts[frame.epoch] if frame.epoch < len(self.cuts) else None
+            if cut is not None and cut[1] and record.done_cycle is not None and record.done_cycle >= cut[0]:
+                continue
+            record.corrected, record.unsat = self.statistics(frame)
+            if frame.overflow:
+                record.status |= ST_OFIFO
+                if frame.close_write is not None:
+                    record.done_late = max(record.done_cycle, frame.close_write) + 2
+            done = record.done_cycle
+            checker.regs.event_at(done, CNT_DEC_FRAMES)
+            for bit, counter in ((ST_SHORT, CNT_DEC_SHORT), (ST_LONG, CNT_DEC_LONG), (ST_OFIFO, CNT_OFIFO_OVF)):
+                if record.status & bit:
+                    checker.regs.event_at(done, counter)
+            checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
+            checker.regs.event_at(done, CNT_UNSAT, record.unsat)
+
+
+def syndrome_count(code, hard_u, hard_v, phases):
+    """Unsatisfied checks per step and lane count, with zeros before the first step."""
+    n = hard_u.shape[0]
+    positions = np.arange(n)
+    table = np.array(code.delays[:code.t])
+    terms = [(hard_v, np.zeros(n, int)), (hard_v, np.full(n, code.m)), (hard_v, table[phases, 0]),
+             (hard_u, table[phases, 1]), (hard_u, table[phases, 2]), (hard_u, table[phases, 3])]
+    parity = np.zeros_like(hard_u)
+    for bits, delay in terms:
+        target = positions - delay
+        inside = target >= 0
+        parity[inside] ^= bits[target[inside]]
+    return parity.sum(axis=1)

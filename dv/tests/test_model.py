@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import pfc_model as pm  # noqa: E402
+
+CODES = ROOT / "dv" / "tests" / "cases" / "codes"
+failures = []
+
+
+def check(condition, message):
+    if not condition:
+        failures.append(message)
+        print("FAIL " + message)
+
+
+def load(name, m_max, lanes=8):
+    cfg = pm.Config.default(lanes=lanes, m_max=m_max, t_max=min(64, m_max // 2))
+    return cfg, pm.Code.from_words(pm.read_slot_hex(CODES / name / "slot.hex"), cfg)
+
+
+# LITERAL SCHEDULE
+def literal_decode(code, llr_u, llr_v, processors, offset, slots, since, erase, phases, m_max):
+    """One check at a time, as the message rules read; inputs and outputs per bit and edge."""
+    n, lanes = llr_u.shape
+    lam = {"v": llr_v.astype(np.int64), "u": llr_u.astype(np.int64)}
+    incoming = {kind: [[lam[kind][t].copy() for _ in range(3)] for t in range(n)] for kind in "vu"}
+    hard = {}
+    for _ in range(processors):
+        c2v = {kind: [[np.zeros(lanes, np.int64) for _ in range(3)] for t in range(n)] for kind in "vu"}
+        for s in range(n):
+            a, b1, b2, b3 = code.delays[phases[s]]
+            terms = [("v", 0, 0), ("v", code.m, 1), ("v", a, 2), ("u", b1, 0), ("u", b2, 1), ("u", b3, 2)]
+            inputs, masked = [], []
+            for kind, delay, edge in terms:
+                if delay > since[s]:
+                    inputs.append(np.full(lanes, 0 if erase[s] else pm.MSG_MAX))
+                    masked.append(True)
+                else:
+                    inputs.append(incoming[kind][s - delay][edge])
+                    masked.append(False)
+            for i, (kind, delay, edge) in enumerate(terms):
+                others = [inputs[j] for j in range(6) if j != i]
+                sign = np.ones(lanes, np.int64)
+                for value in others:
+                    sign = np.where(value < 0, -sign, sign)
+                magnitude = np.min(np.abs(np.stack(others)), axis=0)
+                message = sign * np.maximum(magnitude - offset, 0)
+                t = s - delay
+                if not masked[i] and slots[s] - slots[t] <= m_max:
+                    c2v[kind][t][edge] = message
+        for kind in "vu":
+            for t in range(n):
+                c = c2v[kind][t]
+                total = lam[kind][t] + c[0] + c[1] + c[2]
+                incoming[kind][t] = [np.clip(total - c[i], -pm.MSG_MAX, pm.MSG_MAX) for i in range(3)]
+                hard.setdefault(kind, np.zeros((n, lanes), np.uint8))[t] = total < 0
+    return hard["u"], hard["v"]
+
+
+def test_literal():
+    rng = np.random.default_rng(7)
+    cases = [("m32_default_s1", 32), ("m16_t3", 16), ("m32_odd", 32), ("m128_default_s2", 128)]
+    for number, (name, m_max) in enumerate(cases * 2):
+        cfg, code = load(name, m_max)
+        n = int(rng.integers(code.m, 3 * code.m + 5))
+        start_phase = int(rng.integers(0, code.t))
+        rate = int(rng.integers(0, 4))
+        u = rng.integers(0, 2, (n, cfg.lanes))
+        uu, vv, _ = pm.encode(code, u, False, cfg, start_phase=start_phase)
+        sigma = 0.7
+        llr = np.clip(np.rint((1 - 2.0 * np.stack([uu, vv]) + sigma * rng.standard_normal((2, n, cfg.lanes)))
+                              * 2 / sigma ** 2), -31, 31).astype(int)
+        sent = np.array([code.v_sent(rate, k) for k in range(n)], bool)
+        llr[1][~sent] = 0
+        steps = np.ones(n, int)
+        steps[0] = 0
+        gaps = rng.random(n) < 0.03
+        steps[gaps] += rng.integers(1, m_max + 3, gaps.sum())
+        slots = np.cumsum(steps) + 1000
+        since = np.minimum(np.arange(n), m_max)
+        erase = np.full(n, bool(number % 2)) & (since < m_max)
+        phases = (start_phase + np.arange(n)) % code.t
+        processors = int(rng.integers(1, 5))
+        offset = int(rng.integers(0, 3))
+        ours = pm.decode_fixed(code, llr[0], llr[1], processors, offset, slots=slots, since=since, erase=erase,
+                               m_max=m_max, phases=phases)
+        theirs = literal_decode(code, llr[0], llr[1], processors, offset, slots, since, erase, phases, m_max)
+        same = all(np.array_equal(a, b) for a, b in zip(ours, theirs))
+        check(same, f"{name}: decode_fixed against the literal schedule (n {n}, phase {start_phase}, "
+                    f"{gaps.sum()} gaps, erase {int(erase[0])}, {processors} processors, offset {offset})")
+
+
+# NOISELESS CHAINS THROUGH THE DECODER PATH
+def beats_of(cfg, frames, value):
+    """Halves of a chain encoded with the model's encoder, packed two to a beat."""
+    enc = pm.EncoderPath(cfg)
+    fresh = True
+    sent = {}
+    rng = np.random.default_rng(3)
+    for frame in frames:
+        enc.push(pm.Descriptor(0, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               frame["code"], fresh, 0))
+        fresh = bool(frame["term"])
+        start = len(enc.halves)
+        for i in range(frame["length"]):
+            enc.info(0, int(rng.integers(0, 1 << cfg.lanes)), 0, int(i == frame["length"] - 1))
+        frame["halves"] = enc.halves[start:]
+        sent[frame["tag"]] = {h.step: h.data for h in frame["halves"] if h.first}
+    halves = [h for frame in frames if not frame.get("lost") for h in frame["halves"]]
+    beats = []
+    for index in range(0, len(halves), 2):
+        pair = halves[index:index + 2]
+        data = 0
+        user = int(len(pair) == 1)
+        for h, half in enumerate(pair):
+            bits = np.array([(half.data >> lane) & 1 for lane in range(cfg.lanes)])
+            for lane, llr in enumerate(value(bits)):
+                data |= (int(llr) & 0x3F) << (6 * (h * cfg.lanes + lane))
+            user |= half.sof << (1 + h) | half.eof << (3 + h) | half.mrk << (5 + h)
+            user |= (half.tag if half.sof else 0) << (7 + 16 * h)
+        beats.append((data, user, int(any(half.eof for half in pair))))
+    return beats, sent
+
+
+def run_path(cfg, frames, beats, active=None):
+    dec = pm.DecoderPath(cfg)
+    fresh = True
+    for frame in frames:
+        dec.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               frame["code"], fresh, 0, active or cfg.num_proc, 1))
+        fresh = bool(frame["term"])
+    for cycle, (data, user, last) in enumerate(beats):
+        dec.llr(2 * cycle + 10, data, user, last)
+    dec.decide()
+    return dec
+
+
+def test_clean_chains():
+    saturated = lambda bits: np.where(bits == 1, -pm.LLR_MAX, pm.LLR_MAX)  # noqa: E731
+    for name, m_max in (("m32_default_s1", 32), ("m128_default_s1", 128), ("m64_t3", 64)):
+        cfg, code = load(name, m_max)
+        cfg = pm.Config.default(lanes=cfg.lanes, m_max=m_max, t_max=cfg.t_max, num_proc=4)
+        m = code.m
+        frames = [{"length": 2 * m + 3, "rate": 1, "term": 0}, {"length": m // 2, "rate": 3, "term": 0, "before_loss": 1},
+                  {"length": m + 1, "rate": 0, "term": 0, "lost": True}, {"length": 3 * m, "rate": 2, "term": 1},
+                  {"length": 5, "rate": 0, "term": 1}]
+        for i, frame in enumerate(frames):
+            frame.update(slot=0, tag=0x40 + i, code=code)
+        beats, sent = beats_of(cfg, frames, saturated)
+        dec = run_path(cfg, frames, beats)
+        bound = {frame.desc.tag: frame for frame in dec.frames}
+        check(sorted(bound) == [0x40, 0x41, 0x43, 0x44], f"{name}: frames bound {sorted(map(hex, bound))}")
+        phase = 0
+        for frame in frames:
+            if frame["tag"] in bound:
+                got = bound[frame["tag"]]
+                check(got.phase == phase, f"{name}: frame {frame['tag']:x} starts at phase {got.phase}, not {phase}")
+                for step in got.steps:
+                    check(pm.pack_bits(step.hard_u) == sent[frame["tag"]][step.index],
+                          f"{name}: frame {frame['tag']:x} step {step.index} decision differs from the information")
+                corrected, unsat = dec.statistics(got)
+                # Punctured bits just before a break never meet a later check, so only unbroken
+                # stretches must satisfy every check.
+                broken = got.steps[0].segment.erase or frame.get("before_loss")
+                check(corrected == 0, f"{name}: frame {frame['tag']:x} corrected {corrected} on saturated LLRs")
+                check(broken or unsat == 0, f"{name}: frame {frame['tag']:x} unsatisfied {unsat} on a clean chain")
+            tau = code.tail[(phase + frame["length"]) % code.t] if frame["term"] else 0
+            phase = 0 if frame["term"] else (phase + frame["length"] + tau) % code.t
+        check(bound[0x43].steps[0].segment.erase and not bound[0x41].steps[0].segment.erase,
+              f"{name}: the frame after the lost one must restart with erasures")
+        check(dec.records[2].status & pm.ST_LOST, f"{name}: the skipped descriptor must complete as lost")
+
+
+def test_zero_llrs():
+    cfg, code = load("m32_default_s1", 32)
+    frames = [{"length": 70, "rate": 0, "term": 1, "slot": 0, "tag": 9, "code": code}]
+    beats, _ = beats_of(cfg, frames, lambda bits: np.zeros_like(bits))
+    dec = run_path(cfg, frames, beats)
+    corrected, unsat = dec.statistics(dec.frames[0])
+    check(corrected == 0 and unsat == 0, f"all-zero LLRs: corrected {corrected}, unsatisfied {unsat}")
+
+
+if __name__ == "__main__":
+    test_literal()
+    test_clean_chains()
+    test_zero_llrs()
+    print("FAIL test_model (%d)" % len(failures) if failures else "PASS test_model")
+    sys.exit(1 if failures else 0)
