@@ -77,5 +77,9 @@ top-tests:
 
 test: unit-tests py-tests top-tests
 
+# MUTANTS
+mutants:
+	@$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
+
 clean:
 	rm -rf $(BUILD)

@@ -722,6 +722,12 @@ module tb_pfc_regs;
         stub_cmpl[path].push_back(random_record());
     end
 
+    // Outputs in reset
+    if (!sample_snap.rst_n && (sample_snap.irq !== 1'b0 || sample_snap.enc_srst !== 1'b0 ||
+                               sample_snap.dec_srst !== 1'b0))
+      $fatal(1, "tb_pfc_regs: seed %0h edge %0d control output set during reset", SEED,
+             edge_count);
+
     // Model, one edge behind
     if (model_on && previous_valid && !previous_snap.rst_n) model_reset();
     if (model_on && previous_valid && previous_snap.rst_n) begin
