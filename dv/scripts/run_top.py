@@ -12,7 +12,6 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-SV_TESTS = ["regs", "tables"]
 
 
 def read_list(path):
@@ -42,7 +41,9 @@ def run(test, cfg_dir, seed, run_flags):
     out.mkdir(parents=True, exist_ok=True)
     args = [str(cfg_dir / "obj" / "sim"), *run_flags, f"+verilator+seed+{seed}"]
     if kind == "sv":
-        args += [f"+TEST={scenario}"]
+        test_name, *plusargs = scenario.split()
+        plusargs = [p.replace("=dv/", f"={ROOT}/dv/") for p in plusargs]
+        args += [f"+TEST={test_name}", *plusargs]
     else:
         case = ROOT / "dv" / "tests" / "cases" / scenario
         extra = (case / "args").read_text().split() if (case / "args").exists() else []
@@ -73,12 +74,9 @@ def main():
 
     needs = set(args.needs.split(","))
     scenarios = [r for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[3] in needs]
-    configs = sorted({r[1] for r in scenarios})
-    tests = []
-    for cfg in configs:
-        tag = "" if cfg == "32,12,128,64" else "small_"
-        tests += [(f"{tag}sv_{t}", cfg, "sv", t) for t in SV_TESTS]
+    tests = [(f"sv_{r[0]}", r[1], "sv", " ".join(r[2:])) for r in read_list(ROOT / "dv/tests/top_tests.txt")]
     tests += [(r[0], r[1], "scenario", r[0]) for r in scenarios]
+    configs = sorted({t[1] for t in tests})
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
         configs = sorted({t[1] for t in tests})
