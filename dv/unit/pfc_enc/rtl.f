@@ -1,0 +1,2 @@
+rtl/pfc_pkg.sv
+rtl/pfc_enc.sv
