@@ -543,8 +543,16 @@ LLR. Every active processor then runs one iteration:
   hard decision ``lambda + c1 + c2 + c3 < 0`` (full precision).
 
 Checks beyond the last step of a terminated frame are not run. A processor
-beyond the chain's active count passes messages and decisions through with
-the same delay. The decisions of the last active processor are output.
+beyond the chain's active count forwards the decisions of the last active
+processor with the same delay. Its outgoing messages are never used, because
+every later processor is inactive for that step too. The decisions of the
+last active processor are output.
+
+A pre-store bank conflict is resolved in BANKMAP order: access k is dropped
+when an access j < k of the same step names the same bank. A dropped write
+leaves its word unwritten. A dropped read makes its input 0 and its result
+undelivered, unless the edge is masked, in which case the mask rule
+applies.
 
 Latency
 ~~~~~~~
@@ -570,7 +578,13 @@ delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
-handshake when coded TREADY is high.
+handshake when coded TREADY is high. A partial beat is flushed one cycle
+later than a full one, because the packer must first see that no next step
+is ready, so it leaves LAT_ENC + 1 cycles after the handshake of the step
+whose half it holds. An encoder record completes in the cycle after the beat
+holding its frame's last bit is taken (one cycle later for the second of two
+frames ending in one beat). A frame whose record has not completed when an
+encoder soft reset starts is aborted, even if its last beat was taken.
 
 Errors
 ------

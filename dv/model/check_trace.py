@@ -274,8 +274,9 @@ class Checker:
             start = last_half.info_cycle
             if not any(c in self.cstall for c in range(start, cycle)):
                 self.latency_checked += 1
-                if cycle - start != pm.LAT_ENC:
-                    self.fail(cycle, f"encoder latency from the info beat at {start}", pm.LAT_ENC, cycle - start)
+                expected = pm.LAT_ENC + (1 if user["partial"] else 0)
+                if cycle - start != expected:
+                    self.fail(cycle, f"encoder latency from the info beat at {start}", expected, cycle - start)
 
         # flush only when the next step is not ready
         if user["partial"] and self.enc.halves:
