@@ -38,10 +38,17 @@ CONTROL_WORDS = re.compile(r"valid|ready|state|count|last|first|fresh|tail|full|
 
 def candidate_lines(path):
     lines = path.read_text().splitlines()
-    in_assert = False
+    in_checks = False
     for number, text in enumerate(lines, 1):
         stripped = text.strip()
-        if stripped.startswith("//") or not stripped:
+        # Assertions close every module and are not design logic.
+        if stripped.startswith("// ASSERTIONS") or stripped.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if stripped.startswith("endmodule"):
+            in_checks = False
+        if in_checks or stripped.startswith("//") or not stripped:
+            continue
+        if "assert_off" in stripped:
             continue
         if re.search(r"\bassert\b|\bassume\b|\bcover\b|\$display|\$fatal|\$error|property\b", stripped):
             continue

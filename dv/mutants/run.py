@@ -26,8 +26,12 @@ def run_one(row, work):
     path = tree / name
     lines = path.read_text().splitlines(keepends=True)
     index = int(line) - 1
-    if lines[index].strip() != old:
-        return ident, "gone"
+    if index >= len(lines) or lines[index].strip() != old:
+        # The line may have moved; a unique copy of its text still counts.
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return ident, "gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
