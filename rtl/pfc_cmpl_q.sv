@@ -162,12 +162,19 @@ module pfc_cmpl_q #(
           end else if (drop_hit[i]) begin
             pending[i] <= 1'b0;
             complete[i] <= 1'b1;
-            entry_status[i] <= entry_status[i] | drop_status;
+            entry_status[i] <= drop_status;
             entry_steps[i] <= '0;
+            entry_corrected[i] <= '0;
+            entry_unsat[i] <= '0;
           end else if (abort_hit[i]) begin
+            // Flags and counts noted before the reset are discarded.
             pending[i] <= 1'b0;
             complete[i] <= 1'b1;
+            entry_status[i] <= '0;
             entry_status[i].aborted <= 1'b1;
+            entry_steps[i] <= '0;
+            entry_corrected[i] <= '0;
+            entry_unsat[i] <= '0;
           end
           if (pop_accept && head_index == RECORD_W'(i)) begin
             complete[i] <= 1'b0;

@@ -14,8 +14,10 @@ module pfc_desc_q #(
     input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] push_record,
     input logic push_fresh,
     input logic [pfc_pkg::pfc_types#(CFG)::T_W-1:0] push_period_len,
+    input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] push_active,
+    input logic [pfc_pkg::OFS_W-1:0] push_offset,
     output logic full,
-    output logic [7:0] level,
+    output logic [7:0] level,  // accepted and not started
 
     // Head
     output logic head_valid,
@@ -25,13 +27,18 @@ module pfc_desc_q #(
     output logic [pfc_pkg::pfc_types#(CFG)::T_W-1:0] head_period_len,
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] head_len_mod,
     output logic [pfc_pkg::PERIOD_W-1:0] head_len_periods,
-    input logic pop
+    output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] head_active,
+    output logic [pfc_pkg::OFS_W-1:0] head_offset,
+    input logic pop,
+    input logic start  // a popped frame issued its first step or bound
 );
 
   localparam int unsigned RECORD_W = pfc_pkg::pfc_types#(CFG)::RECORD_W;
   localparam int unsigned T_W = pfc_pkg::pfc_types#(CFG)::T_W;
   localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
   localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
+  localparam int unsigned PROC_W = pfc_pkg::pfc_types#(CFG)::PROC_W;
+  localparam int unsigned OFS_W = pfc_pkg::OFS_W;
   localparam int unsigned INDEX_W = pfc_pkg::clog2_min1(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
@@ -43,11 +50,14 @@ module pfc_desc_q #(
   logic [DEPTH-1:0][T_W-1:0] entry_period_len;
   logic [DEPTH-1:0][PHASE_W-1:0] entry_len_mod;
   logic [DEPTH-1:0][PERIOD_W-1:0] entry_len_periods;
+  logic [DEPTH-1:0][PROC_W-1:0] entry_active;
+  logic [DEPTH-1:0][OFS_W-1:0] entry_offset;
   logic [DEPTH-1:0] entry_ready;  // remainder written back
 
   logic [INDEX_W-1:0] head_index;
   logic [INDEX_W-1:0] tail_index;
-  logic [COUNT_W-1:0] count;
+  logic [COUNT_W-1:0] count;  // entries held here
+  logic [COUNT_W-1:0] unstarted;  // entries held plus popped frames not yet started
 
   logic mod_valid;
   logic [INDEX_W-1:0] mod_index;
@@ -56,8 +66,10 @@ module pfc_desc_q #(
   logic push_accept;
   logic pop_accept;
 
-  assign full = (count == COUNT_W'(DEPTH));
-  assign level = 8'(count);
+  // A popped frame keeps its place until it starts. The host then sees prefetched frames as
+  // queued, and the entries held never exceed the depth.
+  assign full = (unstarted == COUNT_W'(DEPTH));
+  assign level = 8'(unstarted);
   assign push_accept = push_valid && !full;
   assign pop_accept = pop && head_valid;
 
@@ -85,10 +97,12 @@ module pfc_desc_q #(
       head_index <= '0;
       tail_index <= '0;
       count <= '0;
+      unstarted <= '0;
     end else if (clear) begin
       head_index <= '0;
       tail_index <= '0;
       count <= '0;
+      unstarted <= '0;
     end else begin
       if (push_accept) begin
         tail_index <= (tail_index == LAST_INDEX) ? '0 : tail_index + 1'b1;
@@ -97,6 +111,7 @@ module pfc_desc_q #(
         head_index <= (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
       end
       count <= count + COUNT_W'(push_accept) - COUNT_W'(pop_accept);
+      unstarted <= unstarted + COUNT_W'(push_accept) - COUNT_W'(start);
     end
   end
 
@@ -124,6 +139,8 @@ module pfc_desc_q #(
         entry_record[i] <= push_record;
         entry_fresh[i] <= push_fresh;
         entry_period_len[i] <= push_period_len;
+        entry_active[i] <= push_active;
+        entry_offset[i] <= push_offset;
       end
       if (mod_valid && mod_index == INDEX_W'(i)) begin
         entry_len_mod[i] <= mod_len_mod;
@@ -140,6 +157,8 @@ module pfc_desc_q #(
   assign head_period_len = entry_period_len[head_index];
   assign head_len_mod = entry_len_mod[head_index];
   assign head_len_periods = entry_len_periods[head_index];
+  assign head_active = entry_active[head_index];
+  assign head_offset = entry_offset[head_index];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -152,6 +171,11 @@ module pfc_desc_q #(
   assert property (@(posedge clk) disable iff (assert_off) pop |-> head_valid);
   a_count_range :
   assert property (@(posedge clk) disable iff (assert_off) count <= COUNT_W'(DEPTH));
+  a_unstarted_covers_held :
+  assert property (@(posedge clk) disable iff (assert_off) count <= unstarted);
+  a_start_after_pop :
+  assert property (@(posedge clk) disable iff (assert_off || clear)
+    start && !pop_accept |-> unstarted > count);
   // A remainder comes back only for an entry still waiting in the queue.
   a_mod_target :
   assert property (@(posedge clk) disable iff (assert_off || clear)

@@ -12,6 +12,8 @@ module pfc_sched #(
     input logic rst_n,
     input logic enc_srst,
     input logic dec_srst,
+    input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_cfg_active,
+    input logic [pfc_pkg::OFS_W-1:0] dec_cfg_offset,
 
     // Descriptor push and completion pop from pfc_regs
     input logic desc_push_valid,
@@ -61,6 +63,8 @@ module pfc_sched #(
     output logic dec_head_fresh,
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_head_len_mod,
     output logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods,
+    output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
+    output logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
     input logic dec_head_bind,
     input logic dec_head_lost,
 
@@ -79,6 +83,8 @@ module pfc_sched #(
   localparam int unsigned T_W = pfc_pkg::pfc_types#(CFG)::T_W;
   localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
   localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
+  localparam int unsigned PROC_W = pfc_pkg::pfc_types#(CFG)::PROC_W;
+  localparam int unsigned OFS_W = pfc_pkg::OFS_W;
 
   // CHAIN STATE
   logic [1:0] chain_open;  // last accepted descriptor of the path was continuous
@@ -109,6 +115,11 @@ module pfc_sched #(
   logic [PHASE_W-1:0] enc_head_len_mod;
   logic [PERIOD_W-1:0] enc_head_len_periods;
   logic enc_head_pop;
+  logic enc_frame_start;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PROC_W-1:0] enc_head_active;  // the encoder has no processor count or offset
+  logic [OFS_W-1:0] enc_head_offset;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic enc_note_valid;
   logic [RECORD_W-1:0] enc_note_record;
@@ -165,6 +176,8 @@ module pfc_sched #(
       .push_record(enc_reserve_record),
       .push_fresh(push_fresh),
       .push_period_len(push_period_len),
+      .push_active('0),
+      .push_offset('0),
       .full(enc_desc_full),
       .level(enc_desc_level),
       .head_valid(enc_head_valid),
@@ -174,7 +187,10 @@ module pfc_sched #(
       .head_period_len(enc_head_period_len),
       .head_len_mod(enc_head_len_mod),
       .head_len_periods(enc_head_len_periods),
-      .pop(enc_head_pop)
+      .head_active(enc_head_active),
+      .head_offset(enc_head_offset),
+      .pop(enc_head_pop),
+      .start(enc_frame_start)
   );
 
   always_comb begin
@@ -231,6 +247,7 @@ module pfc_sched #(
       .head_len_mod(enc_head_len_mod),
       .head_len_periods(enc_head_len_periods),
       .head_pop(enc_head_pop),
+      .frame_start(enc_frame_start),
       .tbl_rd_slot(tbl_rd_slot),
       .tbl_rd_phase(tbl_rd_phase),
       .tbl_rd_row(tbl_rd_row),
@@ -261,6 +278,8 @@ module pfc_sched #(
       .push_desc(desc_push),
       .push_fresh(push_fresh),
       .push_period_len(push_period_len),
+      .cfg_active(dec_cfg_active),
+      .cfg_offset(dec_cfg_offset),
       .desc_full(dec_desc_full),
       .cmpl_full(dec_cmpl_full),
       .desc_level(dec_desc_level),
@@ -271,6 +290,8 @@ module pfc_sched #(
       .dec_head_fresh(dec_head_fresh),
       .dec_head_len_mod(dec_head_len_mod),
       .dec_head_len_periods(dec_head_len_periods),
+      .dec_head_active(dec_head_active),
+      .dec_head_offset(dec_head_offset),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),

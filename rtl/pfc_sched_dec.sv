@@ -13,6 +13,8 @@ module pfc_sched_dec #(
     input desc_t push_desc,
     input logic push_fresh,
     input logic [pfc_pkg::pfc_types#(CFG)::T_W-1:0] push_period_len,
+    input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] cfg_active,  // DEC_CFG, sampled at a fresh accept
+    input logic [pfc_pkg::OFS_W-1:0] cfg_offset,
     output logic desc_full,
     output logic cmpl_full,
     output logic [7:0] desc_level,
@@ -25,6 +27,8 @@ module pfc_sched_dec #(
     output logic dec_head_fresh,
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_head_len_mod,
     output logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods,
+    output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
+    output logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
     input logic dec_head_bind,
     input logic dec_head_lost,
 
@@ -48,13 +52,33 @@ module pfc_sched_dec #(
 
   localparam int unsigned RECORD_W = pfc_pkg::pfc_types#(CFG)::RECORD_W;
   localparam int unsigned T_W = pfc_pkg::pfc_types#(CFG)::T_W;
+  localparam int unsigned PROC_W = pfc_pkg::pfc_types#(CFG)::PROC_W;
+  localparam int unsigned OFS_W = pfc_pkg::OFS_W;
 
   logic [RECORD_W-1:0] reserve_record;
+  logic [PROC_W-1:0] chain_active;  // values of the last accepted descriptor
+  logic [OFS_W-1:0] chain_offset;
+  logic [PROC_W-1:0] push_active;
+  logic [OFS_W-1:0] push_offset;
   // verilator lint_off UNUSEDSIGNAL
   logic [T_W-1:0] head_period_len;  // pfc_rmrx reads T from the slot's code parameters
   // verilator lint_on UNUSEDSIGNAL
   logic lost_now;
   pfc_pkg::pfc_status_t lost_status;
+
+  // CHAIN SETTINGS
+  assign push_active = push_fresh ? cfg_active : chain_active;
+  assign push_offset = push_fresh ? cfg_offset : chain_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_active <= PROC_W'(CFG.num_proc);
+      chain_offset <= OFS_W'(1);
+    end else if (push_valid) begin
+      chain_active <= push_active;
+      chain_offset <= push_offset;
+    end
+  end
 
   // DESCRIPTOR QUEUE
   pfc_desc_q #(
@@ -69,6 +93,8 @@ module pfc_sched_dec #(
       .push_record(reserve_record),
       .push_fresh(push_fresh),
       .push_period_len(push_period_len),
+      .push_active(push_active),
+      .push_offset(push_offset),
       .full(desc_full),
       .level(desc_level),
       .head_valid(dec_head_valid),
@@ -78,7 +104,10 @@ module pfc_sched_dec #(
       .head_period_len(head_period_len),
       .head_len_mod(dec_head_len_mod),
       .head_len_periods(dec_head_len_periods),
-      .pop(dec_head_bind || dec_head_lost)
+      .head_active(dec_head_active),
+      .head_offset(dec_head_offset),
+      .pop(dec_head_bind || dec_head_lost),
+      .start(dec_head_bind || dec_head_lost)
   );
 
   // COMPLETIONS

@@ -19,6 +19,7 @@ module pfc_sched_enc #(
     input logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] head_len_mod,
     input logic [pfc_pkg::PERIOD_W-1:0] head_len_periods,
     output logic head_pop,
+    output logic frame_start,  // first step of a popped frame issued
 
     // Table read port
     output logic tbl_rd_slot,
@@ -246,6 +247,7 @@ module pfc_sched_enc #(
   assign short_now = beat_bound && s_info_tlast && !ctx.last_data;
   assign long_now = beat_bound && !s_info_tlast && ctx.last_data;
   assign last_data_now = ctx_take && !ctx.tail && ctx.last_data;
+  assign frame_start = ctx_take && ctx.first;
 
   always_comb begin
     new_step = '0;

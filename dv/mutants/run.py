@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
+EQUIVALENT = Path(__file__).with_name("equivalent.tsv")
 
 
 def run_one(row, work):
@@ -56,10 +57,11 @@ def main():
     if args.units:
         rows = [r for r in rows if r[1] in args.units]
     waived = {}
-    if WAIVERS.exists():
-        for r in WAIVERS.read_text().splitlines()[1:]:
-            ident, reason = r.split("\t", 1)
-            waived[ident] = reason
+    for path, label in ((WAIVERS, "waived"), (EQUIVALENT, "equivalent")):
+        if path.exists():
+            for r in path.read_text().splitlines()[1:]:
+                ident, reason = r.split("\t", 1)
+                waived[ident] = f"{label}: {reason}"
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(args.jobs) as pool:
@@ -69,7 +71,7 @@ def main():
     for ident, status in results:
         note = ""
         if status == "survived" and ident in waived:
-            note = f" (waived: {waived[ident]})"
+            note = f" ({waived[ident]})"
         elif status != "killed":
             bad += 1
         print(f"mutant {ident}: {status}{note}")

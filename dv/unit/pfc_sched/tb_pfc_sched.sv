@@ -28,13 +28,17 @@ module tb_pfc_sched #(
   localparam int unsigned M_W = pfc_types#(CFG)::M_W;
   localparam int unsigned CYCLES = 60000;
   localparam int unsigned WATCHDOG = 200000;
-  localparam int unsigned BURST_FRAMES = 11;
+  localparam int unsigned PROC_W = pfc_types#(CFG)::PROC_W;
+  localparam int unsigned BURST_FRAMES = CFG.enc_desc_depth;
   localparam int unsigned MOD_LATENCY = 6;
 
   // MODEL RECORDS
   typedef struct {
     desc_t d;
     bit fresh;
+    bit started;  // first data beat bound (encoder) or bound or lost (decoder)
+    logic [PROC_W-1:0] active;
+    logic [OFS_W-1:0] offset;
     int period_len;
     int tau;
     logic [LANES:0] beats[$];  // {marker, data}
@@ -72,6 +76,8 @@ module tb_pfc_sched #(
   // DUT SIGNALS
   logic enc_srst;
   logic dec_srst;
+  logic [PROC_W-1:0] dec_cfg_active;
+  logic [OFS_W-1:0] dec_cfg_offset;
   logic desc_push_valid;
   logic desc_push_path;
   desc_t desc_push;
@@ -109,6 +115,8 @@ module tb_pfc_sched #(
   logic dec_head_fresh;
   logic [PHASE_W-1:0] dec_head_len_mod;
   logic [PERIOD_W-1:0] dec_head_len_periods;
+  logic [PROC_W-1:0] dec_head_active;
+  logic [OFS_W-1:0] dec_head_offset;
   logic dec_head_bind;
   logic dec_head_lost;
   logic dec_frame_done;
@@ -126,6 +134,8 @@ module tb_pfc_sched #(
       .rst_n(rst_n),
       .enc_srst(enc_srst),
       .dec_srst(dec_srst),
+      .dec_cfg_active(dec_cfg_active),
+      .dec_cfg_offset(dec_cfg_offset),
       .desc_push_valid(desc_push_valid),
       .desc_push_path(desc_push_path),
       .desc_push(desc_push),
@@ -163,6 +173,8 @@ module tb_pfc_sched #(
       .dec_head_fresh(dec_head_fresh),
       .dec_head_len_mod(dec_head_len_mod),
       .dec_head_len_periods(dec_head_len_periods),
+      .dec_head_active(dec_head_active),
+      .dec_head_offset(dec_head_offset),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),
@@ -241,6 +253,8 @@ module tb_pfc_sched #(
   pending_done_t enc_dones[$];
   bit [1:0] chain_open;
   bit [1:0] chain_slot;
+  logic [PROC_W-1:0] dec_chain_active;
+  logic [OFS_W-1:0] dec_chain_offset;
   beat_t info_list[$];
   bit info_presented;
 
@@ -273,12 +287,15 @@ module tb_pfc_sched #(
   int push_pct;
   int info_pct;
   int ready_pct;
+  int head_pct;  // decoder head taken as bound, a quarter of that again as lost
   bit burst_mode;
   int srst_left[2];
   int slot_down_left[2];
   int enc_steps_seen;
   int dec_done_seen;
   int refusals_seen;
+  int full_refusals[2];  // refused while queue full, by path
+  int carried_heads;  // decoder heads whose chain values differ from DEC_CFG at the time
   int srst_count;
 
   // CLOCK AND WATCHDOG
@@ -311,6 +328,16 @@ module tb_pfc_sched #(
     return 0;
   endfunction
 
+  // Accepted frames that have not started count against the descriptor queue.
+  function automatic int unstarted(bit path);
+    int n = 0;
+    if (path) return dec_queue.size();
+    foreach (enc_frames[i]) begin
+      if (!enc_frames[i].aborted && !enc_frames[i].started) n++;
+    end
+    return n;
+  endfunction
+
   function automatic int reserved(bit path);
     return path ? (dec_frames.size() - dec_host_next) : (enc_frames.size() - enc_host_next);
   endfunction
@@ -338,7 +365,10 @@ module tb_pfc_sched #(
   function automatic pfc_status_t expected_status(frame_t f, bit path);
     pfc_status_t st;
     st = path ? f.dec_status : '0;
-    if (!path) begin
+    if (f.aborted || f.lost) begin
+      st = '0;
+    end
+    if (!path && !f.aborted) begin
       st.short_frame = f.short_frame;
       st.long_frame  = f.long_frame;
       st.term_fail   = f.term_fail;
@@ -363,6 +393,9 @@ module tb_pfc_sched #(
     frame_t f;
     f.d = d;
     f.fresh = fresh;
+    f.started = 0;
+    f.active = '0;
+    f.offset = '0;
     f.period_len = period_len;
     f.tau = 0;
     f.beats.delete();
@@ -440,6 +473,7 @@ module tb_pfc_sched #(
       enc_bind_index = 0;
     end
     if (enc_bind_next >= enc_frames.size()) fail("info beat taken with no open descriptor");
+    enc_frames[enc_bind_next].started = 1;
     enc_frames[enc_bind_next].beats.push_back({b.user, b.data});
     if (b.last && enc_bind_index < int'(enc_frames[enc_bind_next].d.length) - 1) begin
       enc_frames[enc_bind_next].short_frame = 1;
@@ -587,7 +621,9 @@ module tb_pfc_sched #(
       fail($sformatf("dec_desc_level %0d, expected %0d", dec_desc_level, dec_queue.size()));
     end
     level = int'(enc_desc_level);
-    if (level > int'(CFG.enc_desc_depth)) fail("enc_desc_level above depth");
+    if (level != unstarted(0)) begin
+      fail($sformatf("enc_desc_level %0d, expected %0d", level, unstarted(0)));
+    end
     for (int s = 0; s < 2; s++) begin
       if (slot_busy[s] !== slot_model_busy(s)) begin
         fail($sformatf("slot_busy[%0d] %0b", s, slot_busy[s]));
@@ -614,6 +650,20 @@ module tb_pfc_sched #(
              dec_head_fresh,
              dec_frames[seq].d,
              dec_frames[seq].fresh
+             ));
+      end
+      if (dec_head_active != dec_cfg_active || dec_head_offset != dec_cfg_offset) begin
+        carried_heads++;
+      end
+      if (dec_head_active !== dec_frames[seq].active || dec_head_offset !== dec_frames[seq].offset)
+      begin
+        fail($sformatf(
+             "dec head tag %h active %0d offset %0d, expected %0d %0d",
+             dec_head.tag,
+             dec_head_active,
+             dec_head_offset,
+             dec_frames[seq].active,
+             dec_frames[seq].offset
              ));
       end
       if (int'(dec_head_len_mod) != int'(dec_frames[seq].d.length) % dec_frames[seq].period_len ||
@@ -645,8 +695,7 @@ module tb_pfc_sched #(
     if ($urandom_range(0, 99) < push_pct) begin
       path = burst_mode ? 1'b0 : 1'($urandom_range(0, 1));
       d = random_desc(path);
-      full = path ? (dec_queue.size() == int'(CFG.dec_desc_depth)) :
-          (int'(enc_desc_level) == int'(CFG.enc_desc_depth));
+      full = unstarted(path) == int'(path ? CFG.dec_desc_depth : CFG.enc_desc_depth);
       exp_ok = srst_left[path] == 0 && !full && reserved(path) < int'(CFG.cmpl_depth) &&
           slot_valid[d.slot] && !(chain_open[path] && chain_slot[path] != d.slot) && d.length != 0;
       desc_push_valid = 1;
@@ -658,9 +707,18 @@ module tb_pfc_sched #(
              ));
       end
       if (!exp_ok) refusals_seen++;
+      if (full && srst_left[path] == 0) full_refusals[path]++;
       if (exp_ok) begin
         frame_t f;
         f = new_frame(d, !chain_open[path], slot_period[d.slot]);
+        if (path) begin
+          if (f.fresh) begin
+            dec_chain_active = dec_cfg_active;
+            dec_chain_offset = dec_cfg_offset;
+          end
+          f.active = dec_chain_active;
+          f.offset = dec_chain_offset;
+        end
         chain_open[path] = !d.term;
         chain_slot[path] = d.slot;
         if (path) begin
@@ -684,11 +742,6 @@ module tb_pfc_sched #(
         f = path ? dec_frames[dec_host_next] : enc_frames[enc_host_next];
         got = path ? dec_cmpl_head : enc_cmpl_head;
         st = expected_status(f, path);
-        if (f.aborted && !path) begin
-          // Flags noted before the abort may or may not be present.
-          st.short_frame = got.status.short_frame;
-          st.long_frame  = got.status.long_frame;
-        end
         if (got.tag !== f.d.tag || got.status !== st) begin
           fail($sformatf(
                "path %0d record tag %h status %h, expected tag %h status %h",
@@ -699,12 +752,25 @@ module tb_pfc_sched #(
                st
                ));
         end
-        if (!f.aborted && got.steps !== f.steps) begin
+        if (f.aborted || f.lost) begin
+          f.steps = '0;
+          f.corrected = '0;
+          f.unsat = '0;
+        end
+        if (got.steps !== f.steps) begin
           fail($sformatf(
                "path %0d tag %h steps %0d, expected %0d", path, f.d.tag, got.steps, f.steps));
         end
-        if (path && !f.aborted && (got.corrected !== f.corrected || got.unsat !== f.unsat)) begin
-          fail($sformatf("dec tag %h statistics differ", f.d.tag));
+        if (got.corrected !== (path ? f.corrected : '0) || got.unsat !== (path ? f.unsat : '0)) begin
+          fail($sformatf(
+               "path %0d tag %h corrected %0d unsat %0d, expected %0d %0d",
+               path,
+               f.d.tag,
+               got.corrected,
+               got.unsat,
+               f.corrected,
+               f.unsat
+               ));
         end
         if (path) dec_host_next++;
         else enc_host_next++;
@@ -781,12 +847,12 @@ module tb_pfc_sched #(
       int seq;
       r   = $urandom_range(0, 99);
       seq = dec_queue[0];
-      if (r < 25) begin
+      if (r < head_pct) begin
         dec_head_bind = 1;
         dec_frames[seq].record = dec_head_record;
         void'(dec_queue.pop_front());
         dec_inflight.push_back(seq);
-      end else if (r < 32) begin
+      end else if (r < head_pct + head_pct / 4 + 1) begin
         dec_head_lost = 1;
         void'(dec_queue.pop_front());
         dec_frames[seq].lost  = 1;
@@ -837,6 +903,12 @@ module tb_pfc_sched #(
     end
     enc_srst = (srst_left[0] > 0);
     dec_srst = (srst_left[1] > 0);
+
+    // DEC_CFG moves at random, also in the cycle of a push
+    if ($urandom_range(0, 39) == 0) begin
+      dec_cfg_active = PROC_W'($urandom_range(1, int'(CFG.num_proc)));
+      dec_cfg_offset = OFS_W'($urandom_range(0, 31));
+    end
 
     for (int s = 0; s < 2; s++) begin
       if (slot_down_left[s] > 0) begin
@@ -934,6 +1006,10 @@ module tb_pfc_sched #(
     slot_valid = 2'b11;
     enc_srst = 0;
     dec_srst = 0;
+    dec_cfg_active = PROC_W'(CFG.num_proc);
+    dec_cfg_offset = OFS_W'(1);
+    dec_chain_active = '0;
+    dec_chain_offset = '0;
     desc_push_valid = 0;
     desc_push_path = 0;
     desc_push = '0;
@@ -967,6 +1043,7 @@ module tb_pfc_sched #(
     push_pct = 100;
     info_pct = 0;
     ready_pct = 100;
+    head_pct = 25;
     for (int c = 0; c < 200 && enc_frames.size() < BURST_FRAMES; c++) begin
       run_cycle();
     end
@@ -993,6 +1070,7 @@ module tb_pfc_sched #(
         push_pct  = $urandom_range(5, 40);
         info_pct  = $urandom_range(30, 100);
         ready_pct = $urandom_range(30, 100);
+        head_pct  = ($urandom_range(0, 2) == 0) ? 1 : 25;
       end
       run_cycle();
     end
@@ -1036,6 +1114,16 @@ module tb_pfc_sched #(
            exp_dec_lost
            ));
     end
+    if (full_refusals[0] == 0 || full_refusals[1] == 0 || carried_heads == 0) begin
+      fail($sformatf(
+           "coverage: full refusals %0d/%0d, heads with carried settings %0d",
+           full_refusals[0],
+           full_refusals[1],
+           carried_heads
+           ));
+    end
+    $display("tb_pfc_sched: %0d/%0d full refusals, %0d head cycles with carried settings",
+             full_refusals[0], full_refusals[1], carried_heads);
     $display(
         "tb_pfc_sched: %0d enc records, %0d dec records, %0d steps, %0d refusals, %0d remainders",
         enc_frames.size(), dec_frames.size(), enc_steps_seen, refusals_seen, mod_checked);

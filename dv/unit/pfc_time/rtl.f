@@ -1,0 +1,3 @@
+rtl/pfc_pkg.sv
+rtl/pfc_ram_1r1w.sv
+rtl/pfc_time.sv
