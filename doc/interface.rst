@@ -256,9 +256,12 @@ Bits    Field      Meaning
 ======  =========  ==========================================================
 
 The wait field is the sum of the cycles the step's slot lay behind its LLR
-arrival and the cycles the beat spent in the output FIFO beyond its
-fall-through time. The port-to-port delay of a beat is LAT_DEC_PORT plus
-wait, exactly, so the time stack can subtract it.
+arrival and the cycles the beat waited in the output FIFO, beyond its
+fall-through time, before it was first offered. TUSER must stay stable while
+TVALID waits for TREADY, so the wait field is fixed when the beat is first
+offered. The delay from the LLR beat to the first offer of the decoded beat
+is LAT_DEC_PORT plus wait, exactly, so the time stack can subtract it. Any
+further delay is the sink's own stall.
 
 A closing beat (after an output FIFO overflow) has TLAST and err set,
 TDATA zero and marker and sof clear. It carries no decoded step.
@@ -269,7 +272,9 @@ out_fifo_depth - 1 entries are held, because one entry is kept for a
 closing beat. When a data step finds no room, it and the rest of its frame
 are dropped, and the closing beat is written in the first cycle in which
 fewer than out_fifo_depth entries are held. Steps of the next frame are
-written as usual once there is room, after the closing beat.
+written as usual once there is room, after the closing beat. A frame that
+overflows before any of its beats is written gets no closing beat, only its
+record.
 
 Descriptors and completions
 ---------------------------
@@ -487,9 +492,17 @@ the oldest open decoder descriptor, Y:
 
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
-its last complete step, is flagged ``short_frame``, and is closed on decoded
-out with TLAST and err on its last decoded information step (no closing
-beat). A short frame with no information step produces no output beat. No
+its last complete step and is flagged ``short_frame``. When the beat that
+reveals the end (or the dropped beat) is taken no later than the slot of
+that last step, the frame's last decoded information step carries TLAST and
+err. Otherwise the end reaches the decoder as a close notice after the step
+has passed: it rides on the next frame's first step when that step is ready
+in the close's slot, and the output then gives the frame's last data beat
+TLAST and err if that beat has not yet been written; in every other case a
+closing beat is written, but only if the frame has beats without TLAST. A
+short end inside the tail sets no err on decoded beats, only
+``short_frame`` in the record. A short frame with no information step
+produces no output beat. No
 fill steps are issued. A beat that carries at least one LLR dropped for
 want of a descriptor counts once in NO_DESC. If the expected length is
 reached first, the rest is dropped up to ``eof`` and the frame is flagged
@@ -516,9 +529,24 @@ Step k enters the decoder head at s(k) + D_RX. Steps of one chain whose
 slots are not consecutive leave a gap, which UNDERRUN counts once per gap.
 The wait field of the step starts at s(k) - a(k).
 
-In cycle c the LLR buffer holds every beat taken before c that carries an
-LLR of a step whose slot is c or later. A beat that arrives while the
-buffer holds llr_buf_depth beats is dropped and counted as OVERRUN.
+In cycle c the LLR buffer holds every beat taken before c, starting from
+the first beat that holds an LLR of an incomplete step or of a step whose
+slot is c or later. After a dropped beat, beats without a frame start are
+discarded and never held. A beat that arrives while the buffer holds
+llr_buf_depth beats is dropped and counted as OVERRUN.
+
+The head interface shows one descriptor per cycle, which adds three rules
+to the slot rule:
+
+- A frame is bound in the slot of its first step. Its lost-descriptor
+  comparisons run in order, one per slot, starting no earlier than the slot
+  before its beat arrived.
+- A frame with no complete step takes a slot of its own, as if it were a
+  step completed by the beat that ends it.
+- A close notice that no step carries takes a slot of its own.
+
+Underrun counts a gap only between consecutive received steps of one run,
+not across a lost, short or broken part of a chain.
 
 Messages and schedule
 ~~~~~~~~~~~~~~~~~~~~~

@@ -24,6 +24,8 @@ rtl/pfc_dec_core.sv
 rtl/pfc_time.sv
 rtl/pfc_synd.sv
 rtl/pfc_dout.sv
+rtl/pfc_rmrx_buf.sv
+rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
 rtl/pfc_tbl.sv
 rtl/pfc_regs.sv

@@ -512,7 +512,8 @@ module pfc_dout #(
   else $error("pfc_dout: syndrome out of step");
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_in_valid |-> fifo_in_ready)
+  // A write in the first cycle of a soft reset meets the clear and is dropped with it.
+  assert property (@(posedge clk) disable iff (!rst_n || srst) fifo_in_valid |-> fifo_in_ready)
   else $error("pfc_dout: write into a full output FIFO");
 
   a_close_carried :

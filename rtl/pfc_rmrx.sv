@@ -57,14 +57,8 @@ module pfc_rmrx #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned HALF_W = LANES * LLR_W;
-  localparam int unsigned BUF_DEPTH = CFG.llr_buf_depth;
   localparam int unsigned WINDOW = 12;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
-  // Beats that wait for their drop decision need room beyond the held ones.
-  localparam int unsigned RAM_DEPTH = BUF_DEPTH + 4;
-  localparam int unsigned RAM_PTR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned RAM_LEVEL_W = $clog2(RAM_DEPTH + 1);
-  localparam int unsigned COUNT_W = $clog2(RAM_DEPTH + WINDOW + 4) + 1;
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned LEN_W = pfc_pkg::LEN_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
@@ -77,26 +71,6 @@ module pfc_rmrx #(
   localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
   localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
   localparam logic [M_W-1:0] SINCE_MAX = M_W'(CFG.m_max);
-  // Beat on the port to the step leaving the output register, with no backlog
-  localparam int unsigned PIPE_DELAY = 5;
-  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
-  localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
-
-  // Packed-stream TUSER, bit 0 (partial) last
-  typedef struct packed {
-    logic [TAG_W-1:0] tag1;
-    logic [TAG_W-1:0] tag0;
-    logic [1:0]       mrk;
-    logic [1:0]       eof;
-    logic [1:0]       sof;
-    logic             partial;
-  } pk_user_t;
-
-  typedef struct packed {
-    pk_user_t          user;
-    logic [TIME_W-1:0] arrival;
-    logic              cut;      // a later beat of the stream was dropped
-  } beat_ctrl_t;
 
   typedef struct packed {
     logic [HALF_W-1:0] llr;
@@ -110,10 +84,37 @@ module pfc_rmrx #(
     logic              beat_last;   // the beat has no later half
   } half_t;
 
+  // Decision of one cycle toward the output stages
   typedef struct packed {
-    logic [2*HALF_W-1:0] data;
-    beat_ctrl_t          ctrl;
-  } beat_t;
+    logic                      end_half;
+    logic                      reveal;
+    logic                      cut;
+    logic                      close_overrun;
+    logic                      last;
+    logic                      short_frame;
+    logic                      long_frame;
+    logic                      last_data;
+    logic                      tail;
+    logic                      need_v;
+    logic                      marker;
+    logic                      fresh;
+    logic                      first;
+    logic                      erase;
+    logic [M_W-1:0]            since;
+    logic [TIME_W-1:0]         arrival;
+    logic [HALF_W-1:0]         llr_u;
+    logic [HALF_W-1:0]         llr_v;
+    logic [TAG_W-1:0]          tag;
+    logic [RECORD_W-1:0]       record;
+    logic                      slot;
+    pfc_pkg::pfc_rate_e        rate;
+    logic                      term;
+    logic [1:0]                punct;
+    logic [PHASE_W-1:0]        phase;
+    logic [PERIOD_W-1:0]       period;
+    logic [PROC_W-1:0]         active;
+    logic [pfc_pkg::OFS_W-1:0] offset;
+  } issue_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,    // dropping up to the next frame start
@@ -132,243 +133,46 @@ module pfc_rmrx #(
     end
   end
 
-  // ARRIVAL STAGES
-  // A beat is stored two cycles after it is taken, once the decisions that
-  // tell whether the buffer can hold it are made.
-  beat_t arrive_q      [2];
-  logic  arrive_valid_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_valid_q[0] <= 1'b0;
-      arrive_valid_q[1] <= 1'b0;
-    end else begin
-      arrive_valid_q[0] <= s_llr_tvalid && !srst;
-      arrive_valid_q[1] <= arrive_valid_q[0] && !srst;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    arrive_q[0] <= '{
-        data: s_llr_tdata,
-        ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle_q, cut: 1'b0}
-    };
-    arrive_q[1] <= arrive_q[0];
-  end
-
-  // BUFFER AND WINDOW SIGNALS
-  beat_ctrl_t                   buf_ctrl_q                                           [RAM_DEPTH];
-  logic       [  RAM_PTR_W-1:0] buf_wr_q;
-  logic       [  RAM_PTR_W-1:0] buf_rd_q;
-  logic       [RAM_LEVEL_W-1:0] buf_level_q;
-  logic                         buf_write;
-  logic                         buf_read;
-  logic       [   2*HALF_W-1:0] buf_rdata;
-  beat_ctrl_t                   read_ctrl_q;
-  logic                         read_pending_q;
-  logic                         bypass;
-  logic       [RAM_LEVEL_W-1:0] ram_sof_q;  // stored beats with a frame start
-  logic                         read_sof;
-
-  half_t                        window_q                                             [   WINDOW];
-  half_t                        window_next                                          [   WINDOW];
-  logic       [      WIN_W-1:0] window_count_q;
-  logic       [      WIN_W-1:0] consume;
-  logic       [            2:0] append_count;
-  half_t                        append_half                                          [        4];
-  half_t                        read_half                                            [        2];
-  half_t                        bypass_half                                          [        2];
-  logic       [            1:0] read_count;
-  logic       [            1:0] bypass_count;
-  logic       [      WIN_W+1:0] window_need;
-  half_t                        h0;
+  // BUFFER AND WINDOW
+  half_t window_q[WINDOW];
+  logic [WIN_W-1:0] window_count_q;
+  logic [WIN_W-1:0] consume;
+  logic drop_beat;
+  logic arrive_first;
+  logic [TAG_W-1:0] arrive_tag;
+  half_t h0;
   // verilator lint_off UNUSEDSIGNAL
-  half_t                        h1;  // a v half, its marker and tag are not read
-  half_t                        h2;
-  half_t                        h3;
-  half_t                        h4;
+  half_t h1;  // a v half, its marker and tag are not read
+  half_t h2;
+  half_t h3;
+  half_t h4;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         h0_valid;
-  logic                         h1_valid;
-  logic                         h2_valid;
-  logic                         h3_valid;
-  logic                         h4_valid;
+  logic h0_valid;
+  logic h1_valid;
+  logic h2_valid;
+  logic h3_valid;
+  logic h4_valid;
 
-  // OCCUPANCY
-  // A beat is held until all its halves are consumed, and a step is consumed
-  // three cycles after its slot. The drop decision for a beat taken in cycle
-  // c is made in cycle c + 2 against the accepted beats before it less those
-  // consumed by the end of that cycle, which are the beats held in cycle c.
-  logic       [    COUNT_W-1:0] accepted_q;
-  logic       [    COUNT_W-1:0] finished_q;
-  logic       [    COUNT_W-1:0] finished_next;
-  logic       [    COUNT_W-1:0] held;
-  logic       [      WIN_W-1:0] finished_now;
-  logic                         decide;
-  logic                         dead_q;  // a beat was dropped, no frame start since
-  logic                         arrive_sof;
-  logic                         accept;
-  logic                         drop_beat;
-  logic       [  RAM_PTR_W-1:0] prev_idx_q;  // buffer word of the last accepted beat
-  logic                         prev_unread_q;  // it is still in the buffer
-  logic                         prev_pending_q;  // it is being read into the window
-  logic                         cut_ram;
-  logic                         cut_read;
-  logic                         cut_pending;
-  logic                         cut_window;
-
-  always_comb begin
-    finished_now = '0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(consume) && window_q[i].beat_last) begin
-        finished_now = finished_now + 1'b1;
-      end
-    end
-  end
-
-  assign finished_next = finished_q + COUNT_W'(finished_now);
-  assign held = accepted_q - finished_next;
-  // Beats after a dropped one are discarded here up to the next frame start,
-  // so that they are never held.
-  assign arrive_sof = arrive_q[1].ctrl.user.sof[0] ||
-      (arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial);
-  assign decide = arrive_valid_q[1] && !srst;
-  assign drop_beat = decide && (held >= COUNT_W'(BUF_DEPTH));
-  assign accept = decide && !drop_beat && (!dead_q || arrive_sof);
-
-  // A dropped beat ends the frame at the last accepted beat, which is still
-  // held and so cannot have left the window.
-  assign cut_read = drop_beat && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
-  assign cut_ram = drop_beat && prev_unread_q && !cut_read;
-  assign cut_pending = drop_beat && prev_pending_q;
-  assign cut_window = drop_beat && !prev_unread_q && !prev_pending_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accepted_q <= '0;
-      finished_q <= '0;
-      prev_idx_q <= '0;
-      prev_unread_q <= 1'b0;
-      prev_pending_q <= 1'b0;
-      dead_q <= 1'b1;
-    end else if (srst) begin
-      accepted_q <= '0;
-      finished_q <= '0;
-      prev_unread_q <= 1'b0;
-      prev_pending_q <= 1'b0;
-      dead_q <= 1'b1;
-    end else begin
-      finished_q <= finished_next;
-      if (drop_beat) begin
-        dead_q <= 1'b1;
-      end else if (accept) begin
-        dead_q <= 1'b0;
-      end
-      prev_pending_q <= 1'b0;
-      if (accept) begin
-        accepted_q <= accepted_q + 1'b1;
-        prev_idx_q <= buf_wr_q;
-        prev_unread_q <= buf_write;
-      end else if (prev_unread_q && buf_read && (buf_rd_q == prev_idx_q)) begin
-        prev_unread_q  <= 1'b0;
-        prev_pending_q <= 1'b1;
-      end
-    end
-  end
-
-  // INPUT BUFFER
-  // A read or a bypass is started only when its halves fit even if nothing
-  // is consumed meanwhile, so the window never overflows.
-  assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
-  assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign buf_write = accept && !bypass;
-  assign read_sof = buf_read && (buf_ctrl_q[buf_rd_q].user.sof[0] ||
-      (buf_ctrl_q[buf_rd_q].user.sof[1] && !buf_ctrl_q[buf_rd_q].user.partial));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_wr_q <= '0;
-      buf_rd_q <= '0;
-      buf_level_q <= '0;
-      read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
-    end else if (srst) begin
-      buf_wr_q <= '0;
-      buf_rd_q <= '0;
-      buf_level_q <= '0;
-      read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
-    end else begin
-      if (buf_write) begin
-        buf_wr_q <= (buf_wr_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_wr_q + 1'b1;
-      end
-      ram_sof_q <= ram_sof_q + RAM_LEVEL_W'(buf_write && arrive_sof) - RAM_LEVEL_W'(read_sof);
-      if (buf_read) begin
-        buf_rd_q <= (buf_rd_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_rd_q + 1'b1;
-      end
-      buf_level_q <= buf_level_q + RAM_LEVEL_W'(buf_write) - RAM_LEVEL_W'(buf_read);
-      read_pending_q <= buf_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (buf_write) begin
-      buf_ctrl_q[buf_wr_q] <= arrive_q[1].ctrl;
-    end
-    if (cut_ram) begin
-      buf_ctrl_q[prev_idx_q].cut <= 1'b1;
-    end
-    if (buf_read) begin
-      read_ctrl_q <= buf_ctrl_q[buf_rd_q];
-      read_ctrl_q.cut <= buf_ctrl_q[buf_rd_q].cut || cut_read;
-    end
-  end
-
-  pfc_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(2 * HALF_W)
-  ) u_buffer (
-      .clk  (clk),
-      .we   (buf_write),
-      .waddr(buf_wr_q),
-      .wdata(arrive_q[1].data),
-      .re   (buf_read),
-      .raddr(buf_rd_q),
-      .rdata(buf_rdata)
+  pfc_rmrx_buf #(
+      .CFG(CFG),
+      .half_t(half_t),
+      .WINDOW(WINDOW),
+      .TIME_W(TIME_W)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .cycle         (cycle_q),
+      .s_llr_tdata   (s_llr_tdata),
+      .s_llr_tuser   (s_llr_tuser),
+      .s_llr_tvalid  (s_llr_tvalid),
+      .window_q      (window_q),
+      .window_count_q(window_count_q),
+      .consume       (consume),
+      .drop_beat     (drop_beat),
+      .arrive_first  (arrive_first),
+      .arrive_tag    (arrive_tag)
   );
-
-  // UNPACK WINDOW
-  function automatic half_t make_half(input logic [2*HALF_W-1:0] data, input beat_ctrl_t ctrl,
-                                      input logic cut, input logic second);
-    half_t half;
-    half.llr = second ? data[2*HALF_W-1:HALF_W] : data[HALF_W-1:0];
-    half.sof = ctrl.user.sof[second];
-    half.eof = ctrl.user.eof[second];
-    half.mrk = ctrl.user.mrk[second];
-    half.tag = second ? ctrl.user.tag1 : ctrl.user.tag0;
-    half.arrival = ctrl.arrival;
-    half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
-    half.beat_first = !second;
-    half.beat_last = second || ctrl.user.partial;
-    return half;
-  endfunction
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(buf_rdata, read_ctrl_q, cut_pending, k[0]);
-      bypass_half[k] = make_half(arrive_q[1].data, arrive_q[1].ctrl, 1'b0, k[0]);
-    end
-    read_count = !read_pending_q ? 2'd0 : read_ctrl_q.user.partial ? 2'd1 : 2'd2;
-    bypass_count = !bypass ? 2'd0 : arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
-    append_count = 3'(read_count) + 3'(bypass_count);
-    // Read halves first, then bypass halves
-    append_half[0] = (read_count != 2'd0) ? read_half[0] : bypass_half[0];
-    append_half[1] = (read_count == 2'd2) ? read_half[1] :
-        (read_count == 2'd1) ? bypass_half[0] : bypass_half[1];
-    append_half[2] = (read_count == 2'd2) ? bypass_half[0] : bypass_half[1];
-    append_half[3] = bypass_half[1];
-  end
 
   assign h0 = window_q[0];
   assign h1 = window_q[1];
@@ -381,40 +185,6 @@ module pfc_rmrx #(
   assign h4 = window_q[4];
   assign h4_valid = (window_count_q > WIN_W'(4));
 
-  always_comb begin
-    int kept;
-    kept = int'(window_count_q) - int'(consume);
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      window_next[slot] = window_q[slot];
-      for (int from = slot; from < WINDOW; from ++) begin
-        if (slot < kept && from == slot + int'(consume)) begin
-          window_next[slot] = window_q[from];
-        end
-      end
-      for (int k = 0; k < 4; k++) begin
-        if (slot >= kept && slot == kept + k && k < int'(append_count)) begin
-          window_next[slot] = append_half[k];
-        end
-      end
-      if (cut_window && slot == kept - 1) begin
-        window_next[slot].cut = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_count_q <= '0;
-    end else if (srst) begin
-      window_count_q <= '0;
-    end else begin
-      window_count_q <= window_count_q - WIN_W'(consume) + WIN_W'(append_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    window_q <= window_next;
-  end
 
   // FRAME AND CHAIN STATE
   state_e state_q;
@@ -428,7 +198,9 @@ module pfc_rmrx #(
   logic [LEN_W-1:0] data_left_q;
   logic [TAIL_W-1:0] tail_count_q;
   logic [TAIL_W-1:0] tail_len_q;
-  logic bound_last_q;  // the frame was bound in the previous cycle
+  logic bound_last_q;  // the frame was bound in the previous cycle with its tail unknown
+  logic head_moved_q;  // the head was taken or appeared in the previous cycle
+  logic head_row_ok;  // the table row of this cycle belongs to the head
   logic [1:0] punct_q;
   logic [PHASE_W-1:0] phase_q;
   logic [PERIOD_W-1:0] period_q;
@@ -478,7 +250,9 @@ module pfc_rmrx #(
   logic next_need_v;
   logic next_sof;
   logic next_eof;
-  logic next_first;
+  logic next_cut;
+  logic after_sof;  // a frame start follows the next half
+  logic reveal_cut;
   logic next_valid;
   logic step_cut;
   logic step_exp_last;
@@ -493,6 +267,10 @@ module pfc_rmrx #(
   logic end_at_sof;
   logic end_at_u;
   logic end_at_u2;
+  logic h0_nodesc;
+  logic nodesc_skip1;
+  logic nodesc_skip2;
+  logic skip2;
   logic step_ends;
   logic [2:0] step_halves;
   logic [WIN_W-1:0] excess;
@@ -511,10 +289,12 @@ module pfc_rmrx #(
   half_t g0;  // first half after a skipped one
   half_t g1;
   half_t g2;
+  half_t g3;
   // verilator lint_on UNUSEDSIGNAL
   logic g0_valid;
   logic g1_valid;
   logic g2_valid;
+  logic g3_valid;
   logic go_idle;
   logic go_nodesc;
   logic drop_g0;  // with the halves after it up to the next frame start
@@ -531,13 +311,15 @@ module pfc_rmrx #(
   logic [TAG_W-1:0] ahead_tag;
   logic lost_ahead;
   logic window_sof;
-  logic pending_sof;
-  logic [TAG_W-1:0] arrive_tag;
   logic lost_arrival;
   logic step_broken;
   logic [M_W-1:0] step_since;
   logic step_erase;
 
+  // Tail length
+  // The row read for the head arrives a cycle later, so a frame bound in the
+  // cycle after the head changed learns its tail one cycle after the bind.
+  assign head_row_ok = !head_moved_q;
   assign tail_now = bound_last_q ? rd_row.tail : tail_len_q;
 
   // Frame state seen by the decision
@@ -558,13 +340,25 @@ module pfc_rmrx #(
   assign bound = running && !close_prev;
   assign skip = (!running && h0_valid && !h0.sof && h1_valid && !h1.beat_first && h1.sof) ||
       end_at_u;
-  assign skip_count = end_at_u2 ? 2'd2 : 2'(skip);
-  assign g0 = end_at_u2 ? h2 : skip ? h1 : h0;
-  assign g1 = end_at_u2 ? h3 : skip ? h2 : h1;
-  assign g2 = end_at_u2 ? h4 : skip ? h3 : h2;
+  // A frame of one or two halves with no descriptor before the next frame
+  // start is dropped in the same cycle, since its compare takes no
+  // descriptor.
+  assign h0_nodesc = !dec_head_valid || ((h0.tag != dec_head.tag) &&
+      (TAG_W'(h0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  assign nodesc_skip1 = h0_valid && h0.sof && h0_nodesc && h1_valid && h1.sof;
+  assign nodesc_skip2 = h0_valid && h0.sof && h0_nodesc && h1_valid && !h1.sof && h2_valid &&
+      h2.sof;
+  assign skip2 = end_at_u2 || nodesc_skip2;
+  assign skip_count = skip2 ? 2'd2 : 2'(skip || nodesc_skip1);
+  assign g0 = skip2 ? h2 : (skip_count == 2'd1) ? h1 : h0;
+  assign g1 = skip2 ? h3 : (skip_count == 2'd1) ? h2 : h1;
+  assign g2 = skip2 ? h4 : (skip_count == 2'd1) ? h3 : h2;
+  assign g3 = skip2 ? window_q[5] : (skip_count == 2'd1) ? h4 : h3;
   assign g0_valid = h0_valid;
-  assign g1_valid = end_at_u2 ? h3_valid : skip ? h2_valid : h1_valid;
-  assign g2_valid = end_at_u2 ? h4_valid : skip ? h3_valid : h2_valid;
+  assign g1_valid = skip2 ? h3_valid : (skip_count == 2'd1) ? h2_valid : h1_valid;
+  assign g2_valid = skip2 ? h4_valid : (skip_count == 2'd1) ? h3_valid : h2_valid;
+  assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
+      h3_valid;
 
   // Lost descriptors ahead
   // When this cycle takes no descriptor, the next frame start in the window
@@ -589,18 +383,15 @@ module pfc_rmrx #(
   always_comb begin
     window_sof = 1'b0;
     for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(window_count_q) && window_q[i].sof && !(i == int'(skip_count) && go_nodesc)) begin
+      if (i < int'(window_count_q) && window_q[i].sof && !(i == int'(skip_count) && go_nodesc) &&
+          !(i == 0 && (nodesc_skip1 || nodesc_skip2))) begin
         window_sof = 1'b1;
       end
     end
   end
 
-  assign pending_sof = read_pending_q && (read_ctrl_q.user.sof[0] ||
-      (read_ctrl_q.user.sof[1] && !read_ctrl_q.user.partial));
-  assign arrive_tag = arrive_q[1].ctrl.user.sof[0] ? arrive_q[1].ctrl.user.tag0 :
-      arrive_q[1].ctrl.user.tag1;
-  assign lost_arrival = accept && arrive_sof && !window_sof && !pending_sof && !bind_now && !lost &&
-      (ram_sof_q == '0) && dec_head_valid && (arrive_tag != dec_head.tag) &&
+  assign lost_arrival = arrive_first && !window_sof && !bind_now && !lost && dec_head_valid &&
+      (arrive_tag != dec_head.tag) &&
       !(TAG_W'(arrive_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
   assign lost_any = lost || lost_arrival || lost_second;
 
@@ -687,14 +478,13 @@ module pfc_rmrx #(
       end
     end
 
-    // Only a first step can carry the close, anything else closes alone
+    // Only a first step can carry the close, anything else closes alone.
+    // A descriptor compare with no step can still go with the lone close.
     if (close_prev && !make_step) begin
       bind_now = 1'b0;
-      lost = 1'b0;
       make_close = 1'b1;
-      go_idle = 1'b1;
-      go_nodesc = 1'b0;
-      drop_g0 = 1'b0;
+      go_idle = !go_nodesc;
+      drop_g0 = go_nodesc;
     end
 
     // The frame start at the head of the window is settled first
@@ -708,10 +498,10 @@ module pfc_rmrx #(
   // A drop takes every half up to the next frame start in the window, and
   // each beat with an LLR dropped for want of a descriptor counts once.
   assign plain_drop = drop_g0 && !g0.sof;
-  assign nodesc_low = (state_q == ST_NODESC) ? '0 : (through && !go_nodesc) ? through_start :
-      WIN_W'(skip_count);
+  assign nodesc_low = (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? '0 :
+      (through && !go_nodesc) ? through_start : WIN_W'(skip_count);
   assign nodesc_high = (go_nodesc || (state_q == ST_NODESC && plain_drop) || through) ? consume :
-      (state_q == ST_NODESC) ? WIN_W'(skip_count) : '0;
+      (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? WIN_W'(skip_count) : '0;
 
   // Halves after a cut are dropped for the lost beat, not for want of a
   // descriptor.
@@ -739,22 +529,27 @@ module pfc_rmrx #(
 
   assign step_end_half = need_v ? (g1.eof || g1.cut) : (g0.eof || g0.cut);
 
-  // Same-beat lookahead
-  // The half after the step is read only when it shares the step's beat.
-  // A frame start there, or an end on a u half that needs its v, ends the
-  // frame at this step, so the step carries the end instead of a close.
+  // Lookahead
+  // A frame start in the half after the step, or an end or a cut on a u half
+  // there that needs its v, ends the frame at this step, so the step carries
+  // the end instead of a close. The half is there when its beat came no
+  // later than the step's slot.
   assign next_sof = need_v ? g2.sof : g1.sof;
   assign next_eof = need_v ? g2.eof : g1.eof;
-  assign next_first = need_v ? g2.beat_first : g1.beat_first;
+  assign next_cut = need_v ? g2.cut : g1.cut;
   assign next_valid = need_v ? g2_valid : g1_valid;
   assign next_need_v = code[f_slot].punct[f_rate][(f_punct==2'(f_rate))?2'd0 : f_punct+2'd1];
-  assign step_reveal = next_valid && !next_first && !step_end_half &&
-      (next_sof || (next_eof && next_need_v));
+  assign after_sof = need_v ? (g3_valid && g3.sof) : (g2_valid && g2.sof);
+  assign step_reveal = next_valid && !step_end_half &&
+      (next_sof || ((next_eof || next_cut || after_sof) && next_need_v));
+  assign reveal_cut = step_reveal && !next_sof && !next_eof && next_cut;
   assign step_cut = need_v ? g1.cut : g0.cut;
   assign step_is_data = (f_data_left != '0);
-  assign step_pending = step_is_data && (f_data_left == LEN_W'(1)) && f_term && bind_now;
+  assign step_pending = step_is_data && (f_data_left == LEN_W'(1)) && f_term && bind_now &&
+      !head_row_ok;
   assign step_exp_last = step_is_data ?
-      ((f_data_left == LEN_W'(1)) && (!f_term || (!bind_now && tail_now == '0))) :
+      ((f_data_left == LEN_W'(1)) &&
+       (!f_term || (bind_now ? (head_row_ok && rd_row.tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
   assign step_last = step_exp_last || ((step_end_half || step_reveal) && !step_pending);
   // A cut after the expected last step leaves the frame long.
@@ -827,6 +622,7 @@ module pfc_rmrx #(
       tail_count_q <= '0;
       tail_len_q <= '0;
       bound_last_q <= 1'b0;
+      head_moved_q <= 1'b1;
       punct_q <= '0;
       phase_q <= '0;
       period_q <= '0;
@@ -848,6 +644,7 @@ module pfc_rmrx #(
     end else if (srst) begin
       state_q <= ST_IDLE;
       bound_last_q <= 1'b0;
+      head_moved_q <= 1'b1;
       broken_q <= 1'b0;
       lost_break_q <= 1'b0;
       since_q <= '0;
@@ -857,8 +654,9 @@ module pfc_rmrx #(
       nodesc_half_q <= 1'b0;
       nodesc_owed_q <= '0;
     end else begin
-      bound_last_q <= bind_now;
-      if (bound_last_q) begin
+      bound_last_q <= bind_now && !head_row_ok;
+      head_moved_q <= consume_desc || !dec_head_valid;
+      if (bound_last_q || (bind_now && head_row_ok)) begin
         tail_len_q <= rd_row.tail;
       end
 
@@ -929,213 +727,72 @@ module pfc_rmrx #(
     end
   end
 
-  // STAGE B REGISTERS
-  logic                                    b_valid;
-  logic                                    b_close;
-  logic                                    b_pending;
-  logic                                    b_end_half;
-  logic                                    b_reveal;
-  logic                                    b_cut;
-  logic                                    b_close_overrun;
-  logic                                    b_last;
-  logic                                    b_short;
-  logic                                    b_long;
-  logic                                    b_last_data;
-  logic                                    b_tail;
-  logic                                    b_need_v;
-  logic                                    b_marker;
-  logic                                    b_fresh;
-  logic                                    b_first;
-  logic                                    b_erase;
-  logic               [           M_W-1:0] b_since;
-  logic               [        TIME_W-1:0] b_arrival;
-  logic               [        HALF_W-1:0] b_llr_u;
-  logic               [        HALF_W-1:0] b_llr_v;
-  logic               [         TAG_W-1:0] b_tag;
-  logic               [      RECORD_W-1:0] b_record;
-  logic                                    b_slot;
-  pfc_pkg::pfc_rate_e                      b_rate;
-  logic                                    b_term;
-  logic               [               1:0] b_punct;
-  logic               [       PHASE_W-1:0] b_phase;
-  logic               [      PERIOD_W-1:0] b_period;
-  logic               [        PROC_W-1:0] b_active;
-  logic               [pfc_pkg::OFS_W-1:0] b_offset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid   <= 1'b0;
-      b_close   <= 1'b0;
-      b_pending <= 1'b0;
-    end else begin
-      b_valid   <= make_step && !srst;
-      b_close   <= (make_close || (make_step && close_prev)) && !srst;
-      b_pending <= make_step && step_pending && !srst;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    b_end_half <= step_end_half;
-    b_reveal <= step_reveal;
-    b_cut <= step_cut && !(need_v ? g1.eof : g0.eof);
-    b_close_overrun <= close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
-        (g0.cut && !g0.eof);
-    b_last <= step_last;
-    b_short <= step_short || make_close;
-    b_long <= step_long;
-    b_last_data <= step_is_data && (f_data_left == LEN_W'(1));
-    b_tail <= !step_is_data;
-    b_need_v <= need_v;
-    b_marker <= g0.mrk;
-    b_fresh <= f_fresh && f_first;
-    b_first <= f_first;
-    b_erase <= step_erase && (step_since != SINCE_MAX);
-    b_since <= step_since;
-    b_arrival <= need_v ? g1.arrival : g0.arrival;
-    b_llr_u <= g0.llr;
-    b_llr_v <= g1.llr;
-    b_tag <= (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
-    b_record <= (bound || (close_prev && !make_step)) ? frame_record_q : dec_head_record;
-    b_slot <= f_slot;
-    b_rate <= f_rate;
-    b_term <= (close_prev && !make_step) ? frame_term_q : f_term;
-    b_punct <= f_punct;
-    b_phase <= f_phase;
-    b_period <= f_period;
-    b_active <= bind_now ? dec_head_active : frame_active_q;
-    b_offset <= bind_now ? dec_head_offset : frame_offset_q;
-  end
-
-  // STAGE C: TAIL PATCH, WAIT AND GAPS
-  // A gap counts only inside a run of steps, so never before a step whose
-  // count restarts at a fresh start or after missing steps.
-  // A one-step terminated frame learns its tail length one cycle after it
-  // binds, so its last and long flags are settled here.
-  logic              c_last;
-  logic              c_short;
-  logic              c_long;
-  logic              c_underrun;
-  logic [TIME_W-1:0] c_age;
-  logic [WAIT_W-1:0] c_wait;
+  // STAGE B INPUT
+  issue_t issue;
 
   always_comb begin
-    c_last  = b_last;
-    c_short = b_short;
-    c_long  = b_long;
-    if (b_pending) begin
-      if (b_end_half) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-      end else if (b_reveal) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-        c_long  = (tail_now == '0);
-      end else begin
-        c_last = (tail_now == '0);
-        c_long = (tail_now == '0);
-      end
-    end
-    c_age = cycle_q - b_arrival - TIME_W'(PIPE_DELAY - 1);
-    c_wait = c_age[TIME_W-1] ? '1 : WAIT_W'(c_age);
-    c_underrun = b_valid && (b_since != '0) && !out_valid;
+    issue.end_half = step_end_half;
+    issue.reveal = step_reveal;
+    issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
+    issue.close_overrun = close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
+        (g0.cut && !g0.eof);
+    issue.last = step_last;
+    issue.short_frame = step_short || make_close;
+    issue.long_frame = step_long;
+    issue.last_data = step_is_data && (f_data_left == LEN_W'(1));
+    issue.tail = !step_is_data;
+    issue.need_v = need_v;
+    issue.marker = g0.mrk;
+    issue.fresh = f_fresh && f_first;
+    issue.first = f_first;
+    issue.erase = step_erase && (step_since != SINCE_MAX);
+    issue.since = step_since;
+    issue.arrival = need_v ? g1.arrival : g0.arrival;
+    issue.llr_u = g0.llr;
+    issue.llr_v = g1.llr;
+    issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
+    issue.record = (bound || (close_prev && !make_step)) ? frame_record_q : dec_head_record;
+    issue.slot = f_slot;
+    issue.rate = f_rate;
+    issue.term = (close_prev && !make_step) ? frame_term_q : f_term;
+    issue.punct = f_punct;
+    issue.phase = f_phase;
+    issue.period = f_period;
+    issue.active = bind_now ? dec_head_active : frame_active_q;
+    issue.offset = bind_now ? dec_head_offset : frame_offset_q;
   end
 
-  // SHORT FRAME COUNT
-  // A close carried on a first step that is itself short ends two frames in
-  // one cycle, so the second count is owed to a later cycle.
-  logic [1:0] short_owed_q;
-  logic [2:0] short_total;
-  logic       short_pulse;
-
-  assign short_total = 3'(short_owed_q) + 3'((b_valid || b_close) && c_short) +
-      3'(b_valid && b_close);
-  assign short_pulse = (short_total != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      short_owed_q <= '0;
-    end else if (srst) begin
-      short_owed_q <= '0;
-    end else begin
-      short_owed_q <= 2'(short_total - 3'(short_pulse));
-    end
-  end
-
-  // OUTPUT REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_close <= 1'b0;
-      out_close_overrun <= 1'b0;
-      out_short <= 1'b0;
-      out_long <= 1'b0;
-      out_overrun <= 1'b0;
-      out_underrun <= 1'b0;
-      events <= '0;
-    end else begin
-      out_valid <= b_valid && !srst;
-      out_close <= b_close && !srst;
-      out_close_overrun <= b_close && b_close_overrun && !srst;
-      out_short <= (b_valid || b_close) && c_short && !srst;
-      out_long <= b_valid && c_long && !srst;
-      out_overrun <= (b_valid ? (c_short && b_cut) : (b_close && b_close_overrun)) && !srst;
-      out_underrun <= c_underrun && !srst;
-      events <= '0;
-      events.pulse[pfc_pkg::CNT_OVERRUN] <= drop_beat;
-      events.pulse[pfc_pkg::CNT_NO_DESC] <= nodesc_pulse && !srst;
-      events.pulse[pfc_pkg::CNT_UNDERRUN] <= c_underrun && !srst;
-      events.pulse[pfc_pkg::CNT_DEC_SHORT] <= short_pulse && !srst;
-      events.pulse[pfc_pkg::CNT_DEC_LONG] <= b_valid && c_long && !srst;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    out_step.marker <= b_marker;
-    out_step.wait_cycles <= c_wait;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [LLR_W-1:0] u_llr;
-      logic [LLR_W-1:0] v_llr;
-      u_llr = b_llr_u[lane*LLR_W+:LLR_W];
-      v_llr = b_need_v ? b_llr_v[lane*LLR_W+:LLR_W] : '0;
-      out_step.llr_u[lane] <= (u_llr == LLR_MIN) ? LLR_MIN_SAT : u_llr;
-      out_step.llr_v[lane] <= (v_llr == LLR_MIN) ? LLR_MIN_SAT : v_llr;
-    end
-    out_step.ctx <= '0;
-    out_step.ctx.tag <= b_tag;
-    out_step.ctx.record <= b_record;
-    out_step.ctx.slot <= b_slot;
-    out_step.ctx.rate <= b_rate;
-    out_step.ctx.punct_index <= b_punct;
-    out_step.ctx.phase <= b_phase;
-    out_step.ctx.period <= b_period;
-    out_step.ctx.since <= b_since;
-    out_step.ctx.active <= b_active;
-    out_step.ctx.offset <= b_offset;
-    out_step.ctx.erase <= b_erase;
-    out_step.ctx.fresh <= b_fresh;
-    out_step.ctx.first <= b_first;
-    out_step.ctx.last_data <= b_last_data;
-    out_step.ctx.last <= c_last;
-    out_step.ctx.tail <= b_tail;
-    out_step.ctx.term <= b_term;
-  end
+  pfc_rmrx_issue #(
+      .CFG(CFG),
+      .issue_t(issue_t),
+      .TIME_W(TIME_W)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .cycle            (cycle_q),
+      .in_step          (make_step),
+      .in_close         (make_close || (make_step && close_prev)),
+      .in_pending       (make_step && step_pending),
+      .in_issue         (issue),
+      .tail_now         (tail_now),
+      .drop_beat        (drop_beat),
+      .nodesc_pulse     (nodesc_pulse),
+      .out_valid        (out_valid),
+      .out_step         (out_step),
+      .out_close        (out_close),
+      .out_close_overrun(out_close_overrun),
+      .out_short        (out_short),
+      .out_long         (out_long),
+      .out_overrun      (out_overrun),
+      .out_underrun     (out_underrun),
+      .events           (events)
+  );
 
   // ASSERTIONS
-  a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
-  else $error("pfc_rmrx: write into a full LLR buffer");
 
-  a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_window |-> window_count_q > WIN_W'(consume))
-  else $error("pfc_rmrx: dropped beat with no held beat before it");
 
-  a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
-  else $error("pfc_rmrx: window overflow");
 
-  a_consume_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) WIN_W'(consume) <= window_count_q)
-  else $error("pfc_rmrx: consumed more halves than held");
 
   a_bind_head :
   assert property (@(posedge clk) disable iff (!rst_n) dec_head_bind || dec_head_lost |->
@@ -1155,9 +812,6 @@ module pfc_rmrx #(
   assert property (@(posedge clk) disable iff (!rst_n) out_close && out_valid |-> out_step.ctx.first)
   else $error("pfc_rmrx: close carried on a step that does not start a frame");
 
-  a_short_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) short_total <= 3'd3)
-  else $error("pfc_rmrx: short frame count overflow");
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -1,0 +1,4 @@
+rtl/pfc_pkg.sv
+rtl/pfc_fifo.sv
+rtl/pfc_synd.sv
+rtl/pfc_dout.sv

@@ -1,0 +1,1080 @@
+// Unit test of pfc_rmrx against a step-slot model of the LLR input.
+module tb_pfc_rmrx;
+
+  import pfc_pkg::*;
+
+  localparam pfc_cfg_t CFG = '{
+      lanes: 4,
+      num_proc: 2,
+      m_max: 16,
+      t_max: 8,
+      n_pre_banks: 12,
+      enc_desc_depth: 8,
+      dec_desc_depth: 8,
+      cmpl_depth: 16,
+      llr_buf_depth: 8,
+      out_fifo_depth: 64
+  };
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned HALF_W = LANES * LLR_W;
+  localparam int unsigned MAX_ERRORS = 10;
+
+  typedef pfc_types#(CFG)::desc_t desc_t;
+  typedef pfc_types#(CFG)::ctx_t ctx_t;
+  typedef pfc_types#(CFG)::llr_step_t llr_step_t;
+  typedef pfc_types#(CFG)::tbl_row_t tbl_row_t;
+  typedef pfc_types#(CFG)::tbl_code_t tbl_code_t;
+  typedef pfc_types#(CFG)::lane_llr_t lane_llr_t;
+  localparam int unsigned PHASE_W = pfc_types#(CFG)::PHASE_W;
+  localparam int unsigned PROC_W = pfc_types#(CFG)::PROC_W;
+  localparam int unsigned RECORD_W = pfc_types#(CFG)::RECORD_W;
+
+  // STIMULUS AND MODEL RECORDS
+  typedef enum int {
+    FATE_NORMAL,
+    FATE_LOST,
+    FATE_SHORT,
+    FATE_SHORT_NO_EOF,
+    FATE_LONG
+  } fate_e;
+
+  typedef struct {
+    desc_t        desc;
+    bit           fresh;
+    int           record;
+    int           active;
+    int           offset;
+    int           start_phase;
+    int           start_period;
+    int           expected;  // steps, tail included
+    fate_e        fate;
+    bit           stale_before;  // a frame with no descriptor is sent ahead of this one
+  } frame_t;
+
+  typedef struct {
+    logic [HALF_W-1:0] llr;
+    bit                sof;
+    bit                eof;
+    bit                mrk;
+    int                tag;
+  } half_t;
+
+  typedef struct {
+    int                  cycle;
+    logic [2*HALF_W-1:0] data;
+    logic [PK_USER_W-1:0] user;
+  } beat_t;
+
+  typedef struct {
+    bit         close;
+    int         cycle;
+    ctx_t       ctx;
+    bit         marker;
+    int         wait_cycles;
+    lane_llr_t  llr_u;
+    lane_llr_t  llr_v;
+    bit         short_frame;
+    bit         long_frame;
+    bit         overrun;
+    bit         underrun;
+  } expect_t;
+
+  // TABLES
+  int           tail_len         [2][CFG.t_max];
+  tbl_code_t    code             [2];
+  tbl_code_t [1:0] code_packed;
+
+  // SCENARIO
+  frame_t       frames           [$];
+  half_t        halves           [$];
+  beat_t        beats            [$];
+  expect_t      expected         [$];
+  int           desc_action      [$];  // 1 bind, 0 lost, in descriptor order
+  int           exp_overrun;
+  int           exp_no_desc;
+  int           exp_underrun;
+  int           exp_short;
+  int           exp_long;
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic srst = 1'b0;
+  logic [2*HALF_W-1:0] s_llr_tdata;
+  logic [PK_USER_W-1:0] s_llr_tuser;
+  logic s_llr_tlast;
+  logic s_llr_tvalid;
+  logic dec_head_valid;
+  desc_t dec_head;
+  logic [RECORD_W-1:0] dec_head_record;
+  logic dec_head_fresh;
+  logic [PHASE_W-1:0] dec_head_len_mod;
+  logic [PERIOD_W-1:0] dec_head_len_periods;
+  logic [PROC_W-1:0] dec_head_active;
+  logic [OFS_W-1:0] dec_head_offset;
+  logic dec_head_bind;
+  logic dec_head_lost;
+  logic rd_slot;
+  logic [PHASE_W-1:0] rd_phase;
+  tbl_row_t rd_row;
+  logic out_valid;
+  llr_step_t out_step;
+  logic out_close;
+  logic out_close_overrun;
+  logic out_short;
+  logic out_long;
+  logic out_overrun;
+  logic out_underrun;
+  pfc_events_t events;
+
+  always #5 clk = ~clk;
+
+  pfc_rmrx #(
+      .CFG(CFG)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .srst                (srst),
+      .s_llr_tdata         (s_llr_tdata),
+      .s_llr_tuser         (s_llr_tuser),
+      .s_llr_tlast         (s_llr_tlast),
+      .s_llr_tvalid        (s_llr_tvalid),
+      .dec_head_valid      (dec_head_valid),
+      .dec_head            (dec_head),
+      .dec_head_record     (dec_head_record),
+      .dec_head_fresh      (dec_head_fresh),
+      .dec_head_len_mod    (dec_head_len_mod),
+      .dec_head_len_periods(dec_head_len_periods),
+      .dec_head_active     (dec_head_active),
+      .dec_head_offset     (dec_head_offset),
+      .dec_head_bind       (dec_head_bind),
+      .dec_head_lost       (dec_head_lost),
+      .rd_slot             (rd_slot),
+      .rd_phase            (rd_phase),
+      .rd_row              (rd_row),
+      .code                (code_packed),
+      .out_valid           (out_valid),
+      .out_step            (out_step),
+      .out_close           (out_close),
+      .out_close_overrun   (out_close_overrun),
+      .out_short           (out_short),
+      .out_long            (out_long),
+      .out_overrun         (out_overrun),
+      .out_underrun        (out_underrun),
+      .events              (events)
+  );
+
+  assign code_packed[0] = code[0];
+  assign code_packed[1] = code[1];
+
+  // TABLE PORT
+  always_ff @(posedge clk) begin
+    rd_row <= '0;
+    rd_row.tail <= TAIL_W'(tail_len[rd_slot][rd_phase]);
+  end
+
+  // CODE SETUP
+  function automatic int period_of(int rate);
+    return rate + 1;
+  endfunction
+
+  function automatic bit v_sent(int slot, int rate, int index);
+    return code[slot].punct[rate][index%period_of(rate)];
+  endfunction
+
+  task automatic make_codes(int v_bias);
+    for (int slot = 0; slot < 2; slot++) begin
+      int t;
+      t = 2 + int'($urandom_range(CFG.t_max - 2));
+      code[slot].t = t;
+      code[slot].m = 4 + $urandom_range(CFG.m_max - 4);
+      for (int rate = 0; rate < 4; rate++) begin
+        logic [3:0] pattern;
+        for (int k = 0; k < 4; k++) begin
+          pattern[k] = ($urandom_range(99) < v_bias);
+        end
+        if (rate == 0 && v_bias >= 50) begin
+          pattern[0] = 1'b1;
+        end
+        code[slot].punct[rate] = pattern;
+      end
+      for (int phase = 0; phase < CFG.t_max; phase++) begin
+        tail_len[slot][phase] = (phase < t) ? $urandom_range(5) : 0;
+      end
+    end
+  endtask
+
+  // FRAME LIST
+  int tag_next;
+
+  task automatic make_frames(int count, int error_pct, int max_len, bit allow_lost);
+    frames.delete();
+    for (int i = 0; i < count; i++) begin
+      frame_t f;
+      int t;
+      f.desc.tag = 16'(tag_next);
+      tag_next++;
+      f.desc.length = 24'(1 + $urandom_range(max_len - 1));
+      f.desc.rate = pfc_rate_e'($urandom_range(3));
+      f.desc.term = ($urandom_range(1) == 0);
+      f.fresh = (i == 0) || frames[i-1].desc.term;
+      f.desc.slot = f.fresh ? 1'($urandom_range(1)) : frames[i-1].desc.slot;
+      f.record = i % CFG.cmpl_depth;
+      f.active = f.fresh ? 1 + $urandom_range(CFG.num_proc - 1) : frames[i-1].active;
+      f.offset = f.fresh ? $urandom_range(31) : frames[i-1].offset;
+      t = code[f.desc.slot].t;
+      if (f.fresh) begin
+        f.start_phase  = 0;
+        f.start_period = 0;
+      end else begin
+        int sum;
+        sum = frames[i-1].start_phase + int'(frames[i-1].desc.length);
+        f.start_phase  = sum % t;
+        f.start_period = (frames[i-1].start_period + sum / t) % 128;
+      end
+      f.expected = f.desc.length;
+      if (f.desc.term) begin
+        f.expected += tail_len[f.desc.slot][(f.start_phase+f.desc.length)%t];
+      end
+      f.fate = FATE_NORMAL;
+      f.stale_before = 1'b0;
+      if ($urandom_range(99) < error_pct) begin
+        f.fate = fate_e'(1 + $urandom_range(3));
+        if (!allow_lost && f.fate == FATE_LOST) f.fate = FATE_LONG;
+      end
+      if ($urandom_range(99) < error_pct / 2) begin
+        f.stale_before = 1'b1;
+      end
+      frames.push_back(f);
+    end
+  endtask
+
+  function automatic logic [HALF_W-1:0] random_llr();
+    logic [HALF_W-1:0] value;
+    for (int lane = 0; lane < LANES; lane++) begin
+      value[lane*LLR_W+:LLR_W] = ($urandom_range(9) == 0) ? 6'b100000 : 6'($urandom);
+    end
+    return value;
+  endfunction
+
+  // HALF STREAM
+  task automatic push_frame_halves(int tag, int slot, int rate, int steps, fate_e fate);
+    half_t frame_halves[$];
+    int keep;
+    for (int j = 0; j < steps; j++) begin
+      half_t h;
+      h.llr = random_llr();
+      h.sof = (j == 0);
+      h.eof = 1'b0;
+      h.mrk = ($urandom_range(3) == 0);
+      h.tag = tag;
+      frame_halves.push_back(h);
+      if (v_sent(slot, rate, j)) begin
+        h.llr = random_llr();
+        h.sof = 1'b0;
+        h.mrk = 1'b0;
+        frame_halves.push_back(h);
+      end
+    end
+    keep = frame_halves.size();
+    if ((fate == FATE_SHORT || fate == FATE_SHORT_NO_EOF) && keep > 1) begin
+      keep = 1 + $urandom_range(keep - 2);
+    end
+    while (frame_halves.size() > keep) begin
+      void'(frame_halves.pop_back());
+    end
+    if (fate == FATE_LONG) begin
+      int extra;
+      extra = 1 + $urandom_range(3);
+      for (int e = 0; e < extra; e++) begin
+        half_t h;
+        h.llr = random_llr();
+        h.sof = 1'b0;
+        h.eof = 1'b0;
+        h.mrk = 1'b0;
+        h.tag = tag;
+        frame_halves.push_back(h);
+      end
+    end
+    if (fate != FATE_SHORT_NO_EOF) begin
+      frame_halves[$].eof = 1'b1;
+    end
+    foreach (frame_halves[i]) halves.push_back(frame_halves[i]);
+  endtask
+
+  task automatic make_halves(int stale_tail);
+    halves.delete();
+    foreach (frames[i]) begin
+      frame_t f;
+      f = frames[i];
+      if (f.stale_before) begin
+        push_frame_halves(int'(f.desc.tag) - 2 - $urandom_range(200), 0, $urandom_range(3),
+                          1 + $urandom_range(4), FATE_NORMAL);
+      end
+      if (f.fate != FATE_LOST) begin
+        push_frame_halves(f.desc.tag, f.desc.slot, f.desc.rate, f.expected, f.fate);
+      end
+    end
+    if (stale_tail) begin
+      push_frame_halves(tag_next, 0, 0, 3, FATE_NORMAL);
+    end
+  endtask
+
+  // BEAT PACKING
+  task automatic make_beats(int start_cycle, int idle_pct, int partial_pct, int max_gap,
+                            int frame_gap);
+    int cycle;
+    int h;
+    beats.delete();
+    cycle = start_cycle;
+    h = 0;
+    while (h < halves.size()) begin
+      beat_t b;
+      int count;
+      count = (h + 1 < halves.size() && $urandom_range(99) >= partial_pct) ? 2 : 1;
+      if (frame_gap > 0 && count == 2 && halves[h+1].sof) begin
+        count = 1;
+      end
+      if (frame_gap > 0 && halves[h].sof && h > 0) begin
+        cycle += frame_gap;
+      end
+      b.cycle = cycle;
+      b.data = '0;
+      b.user = '0;
+      b.user[0] = (count == 1);
+      for (int k = 0; k < count; k++) begin
+        half_t x;
+        x = halves[h+k];
+        b.data[k*HALF_W+:HALF_W] = x.llr;
+        b.user[1+k] = x.sof;
+        b.user[3+k] = x.eof;
+        b.user[5+k] = x.mrk;
+        if (x.sof) begin
+          b.user[7+k*TAG_W+:TAG_W] = TAG_W'(x.tag);
+        end
+      end
+      // Random data in an unused half checks that it is ignored.
+      if (count == 1) begin
+        b.data[HALF_W+:HALF_W] = random_llr();
+      end
+      beats.push_back(b);
+      h += count;
+      cycle += 1;
+      if ($urandom_range(99) < idle_pct) begin
+        cycle += 1 + $urandom_range(max_gap - 1);
+      end
+    end
+  endtask
+
+  // MODEL
+  // Steps are taken in stream order, each with the arrival cycle of its last
+  // LLR, and the buffer occupancy follows from the slots given so far. Beyond
+  // the slot rule the model applies the rules that a single descriptor head
+  // imposes: one descriptor is taken per slot, the compares of a frame start
+  // begin in the slot before its beat arrives at the earliest, a frame is
+  // bound in the slot of its first step, and a frame with no complete step
+  // or a close that no first step carries takes a slot of its own.
+  typedef struct {
+    int  cycle;
+    int  last_slot_of_beat;  // latest slot of a step with an LLR in the beat
+    int  pending;  // halves of incomplete steps
+    bit  never;    // dropped, or discarded after a drop before any frame start
+  } held_t;
+
+  held_t held[$];
+  int frame_index;
+  int frame_steps;
+  int last_step_exp;
+  int segment_open;
+  bit broken;
+  bit pend_valid;
+  int pend_beat;
+  int last_slot;
+  int head_free;  // first slot in which the descriptor head can be taken again
+  bit close_valid;  // a close notice waits for its slot
+  int close_slot;
+  int close_beat;  // beat of the dropped u half it holds, or -1
+  bit close_merge_ok;  // the next frame's first step may carry it
+  bit close_by_nodesc;  // it was revealed by a frame with no descriptor
+  int nodesc_run;  // halves of that frame so far
+
+  task automatic run_model(int first_cycle);
+    int mode;  // 0 drop, 1 bound, 2 no descriptor, 3 long excess
+    int head;
+    int step;
+    int since;
+    bit erase;
+    half_t pend_half;
+    int u_beat;
+    int lost_count;
+    bit dead;
+
+    expected.delete();
+    desc_action.delete();
+    exp_overrun = 0;
+    exp_no_desc = 0;
+    exp_underrun = 0;
+    exp_short = 0;
+    exp_long = 0;
+    mode = 0;
+    head = 0;
+    frame_index = -1;
+    step = 0;
+    last_slot = first_cycle - 100;
+    head_free = first_cycle - 100;
+    close_valid = 1'b0;
+    close_by_nodesc = 1'b0;
+    nodesc_run = 0;
+    segment_open = 0;
+    last_step_exp = -1;
+    frame_steps = 0;
+    broken = 1'b0;
+    since = 0;
+    erase = 1'b0;
+    pend_valid = 1'b0;
+    pend_beat = 0;
+    u_beat = 0;
+    dead = 1'b1;
+    held.delete();
+
+    foreach (beats[b]) begin
+      int cycle;
+      int occupancy;
+      int count;
+      bit nodesc;
+      cycle = beats[b].cycle;
+      // Every kept beat from the first one with an LLR of an incomplete step
+      // or of a step whose slot is this cycle or later counts.
+      occupancy = 0;
+      begin
+        bit counting;
+        counting = 1'b0;
+        foreach (held[i]) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+            counting = 1'b1;
+          end
+          if (counting && held[i].cycle < cycle && !held[i].never) begin
+            occupancy++;
+          end
+        end
+      end
+
+      if ($test$plusargs("DUMP")) begin
+        string list;
+        list = "";
+        foreach (held[i]) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+            list = {list, $sformatf(" %0d", i)};
+          end
+        end
+        $display("model occ beat %0d cycle %0d occ %0d:%s", b, cycle, occupancy, list);
+      end
+
+      // Overrun
+      if (occupancy >= int'(CFG.llr_buf_depth)) begin
+        exp_overrun++;
+        if ($test$plusargs("DUMP")) $display("model overrun beat %0d cycle %0d", b, cycle);
+        if (mode == 1) begin
+          end_frame(1'b1, cycle);
+        end
+        mode = 0;
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        dead = 1'b1;
+        continue;
+      end
+
+      if (dead && !beats[b].user[1] && !(beats[b].user[2] && !beats[b].user[0])) begin
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        continue;
+      end
+      dead = 1'b0;
+      held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b0});
+      count = beats[b].user[0] ? 1 : 2;
+      nodesc = 1'b0;
+      for (int k = 0; k < count; k++) begin
+        half_t x;
+        x.llr = beats[b].data[k*HALF_W+:HALF_W];
+        x.sof = beats[b].user[1+k];
+        x.eof = beats[b].user[3+k];
+        x.mrk = beats[b].user[5+k];
+        x.tag = int'(beats[b].user[7+k*TAG_W+:TAG_W]);
+
+        // Frame start and binding
+        if (x.sof) begin
+          // A close revealed by a frame of at most two halves with no
+          // descriptor can still go with this frame's first step.
+          if (mode == 2 && close_valid && close_by_nodesc && nodesc_run <= 2) begin
+            close_merge_ok = 1'b1;
+          end
+          close_by_nodesc = 1'b0;
+          if (mode == 1) begin
+            end_frame(1'b0, cycle);
+          end
+          mode = 2;
+          lost_count = 0;
+          while (head < frames.size()) begin
+            int distance;
+            distance = (x.tag - int'(frames[head].desc.tag)) & 16'hffff;
+            if (distance == 0) begin
+              frame_index = head;
+              head++;
+              desc_action.push_back(1);
+              mode = 1;
+              step = 0;
+              frame_steps = 0;
+              if (frames[frame_index].fresh) begin
+                broken = 1'b0;
+                since = 0;
+                erase = 1'b0;
+                segment_open = 0;
+              end
+              break;
+            end else if (distance < 32768) begin
+              desc_action.push_back(0);
+              lost_count++;
+              if (frames[head].fresh) begin
+                segment_open = 0;
+              end
+              broken = 1'b1;
+              head++;
+            end else begin
+              break;
+            end
+          end
+          if (lost_count > 0) begin
+            head_free = ((cycle - 1 > head_free) ? cycle - 1 : head_free) + lost_count;
+          end
+          // A frame start with no descriptor cannot carry the close it reveals.
+          if (mode == 2) begin
+            close_by_nodesc = close_merge_ok && close_valid;
+            close_merge_ok = 1'b0;
+            nodesc_run = 0;
+          end
+        end
+
+        if (mode == 2) begin
+          nodesc = 1'b1;
+          nodesc_run++;
+          continue;
+        end
+        if (mode == 3) begin
+          if (x.eof) mode = 0;
+          continue;
+        end
+        if (mode == 0) begin
+          continue;
+        end
+
+        // Bound frame
+        begin
+          frame_t f;
+          bit complete;
+          half_t u_half;
+          logic [HALF_W-1:0] v_llr;
+          f = frames[frame_index];
+          complete = 1'b0;
+          if (!pend_valid) begin
+            if (v_sent(f.desc.slot, f.desc.rate, step)) begin
+              if (x.eof) begin
+                end_frame(1'b0, cycle);
+                mode = 0;
+                continue;
+              end
+              pend_valid = 1'b1;
+              pend_half = x;
+              pend_beat = held.size() - 1;
+              held[pend_beat].pending++;
+              continue;
+            end
+            u_half = x;
+            u_beat = held.size() - 1;
+            v_llr = '0;
+            complete = 1'b1;
+          end else begin
+            u_half = pend_half;
+            u_beat = pend_beat;
+            v_llr = x.llr;
+            held[pend_beat].pending--;
+            pend_valid = 1'b0;
+            complete = 1'b1;
+          end
+
+          // Step complete
+          if (complete) begin
+            expect_t e;
+            int slot;
+            int t;
+            int phase_count;
+            if (close_valid && !(close_merge_ok && step == 0 && cycle <= close_slot &&
+                                 head_free <= close_slot)) begin
+              settle_close(close_slot);
+            end
+            slot = (cycle > last_slot + 1) ? cycle : last_slot + 1;
+            if (step == 0) begin
+              if (slot < head_free) slot = head_free;
+              head_free = slot + 1;
+            end
+            if (close_valid) begin
+              close_valid = 1'b0;
+              if (close_beat >= 0 && held[close_beat].last_slot_of_beat < slot) begin
+                held[close_beat].last_slot_of_beat = slot;
+              end
+            end
+            if (broken) begin
+              since = 0;
+              erase = 1'b1;
+              broken = 1'b0;
+              segment_open = 0;
+            end
+            e.close = 1'b0;
+            e.cycle = slot + int'(D_RX);
+            e.underrun = segment_open && (slot != last_slot + 1);
+            if (e.underrun) exp_underrun++;
+            segment_open = 1;
+            last_slot = slot;
+            if (held[u_beat].last_slot_of_beat < slot) begin
+              held[u_beat].last_slot_of_beat = slot;
+            end
+            held[held.size()-1].last_slot_of_beat = slot;
+            t = code[f.desc.slot].t;
+            phase_count = f.start_phase + step;
+            e.ctx = '0;
+            e.ctx.tag = f.desc.tag;
+            e.ctx.record = RECORD_W'(f.record);
+            e.ctx.slot = f.desc.slot;
+            e.ctx.rate = f.desc.rate;
+            e.ctx.punct_index = 2'(step % period_of(f.desc.rate));
+            e.ctx.phase = PHASE_W'(phase_count % t);
+            e.ctx.period = PERIOD_W'((f.start_period + phase_count / t) % 128);
+            e.ctx.since = pfc_types#(CFG)::M_W'(since);
+            e.ctx.active = PROC_W'(f.active);
+            e.ctx.offset = OFS_W'(f.offset);
+            e.ctx.erase = erase && (since < int'(CFG.m_max));
+            e.ctx.fresh = f.fresh && (step == 0);
+            e.ctx.first = (step == 0);
+            e.ctx.last_data = (step == int'(f.desc.length) - 1);
+            e.ctx.last = (step == f.expected - 1) || x.eof;
+            e.ctx.tail = (step >= int'(f.desc.length));
+            e.ctx.term = f.desc.term;
+            e.marker = u_half.mrk;
+            e.wait_cycles = slot - cycle;
+            for (int lane = 0; lane < LANES; lane++) begin
+              logic [LLR_W-1:0] value;
+              value = u_half.llr[lane*LLR_W+:LLR_W];
+              e.llr_u[lane] = (value == 6'b100000) ? 6'b100001 : value;
+              value = v_llr[lane*LLR_W+:LLR_W];
+              e.llr_v[lane] = (value == 6'b100000) ? 6'b100001 : value;
+            end
+            e.short_frame = x.eof && (step < f.expected - 1);
+            e.long_frame = (step == f.expected - 1) && !x.eof;
+            e.overrun = 1'b0;
+            if (since < int'(CFG.m_max)) since++;
+            if (since >= int'(CFG.m_max)) erase = 1'b0;
+            expected.push_back(e);
+            last_step_exp = expected.size() - 1;
+            frame_steps++;
+            step++;
+            if (e.short_frame) begin
+              exp_short++;
+              broken = 1'b1;
+            end
+            if (e.long_frame) exp_long++;
+            if (e.ctx.last) begin
+              mode = e.long_frame ? 3 : 0;
+            end
+          end
+        end
+      end
+      if (nodesc) begin
+        exp_no_desc++;
+        if ($test$plusargs("DUMP")) $display("model nodesc beat %0d cycle %0d", b, cycle);
+      end
+    end
+  endtask
+
+  // A close that is not carried by the next frame's first step takes a slot
+  // of its own, and the dropped u half it holds is held until then.
+  task automatic settle_close(int slot);
+    close_valid = 1'b0;
+    last_slot = slot;
+    if (close_beat >= 0 && held[close_beat].last_slot_of_beat < slot) begin
+      held[close_beat].last_slot_of_beat = slot;
+    end
+  endtask
+
+  // A frame ends before its expected length. Its last complete step carries
+  // the end when the beat that reveals it (or the dropped beat) is taken no
+  // later than that step's slot, else a close notice follows the step. A
+  // frame with no complete step takes a slot of its own, as if it were a step
+  // completed by the beat that ends it.
+  task automatic end_frame(bit overrun, int cycle);
+    bit in_time;
+    frame_t f;
+    int slot;
+    bit late_close;
+    f = frames[frame_index];
+    slot = last_slot;
+    in_time = (frame_steps > 0) && (cycle <= expected[last_step_exp].cycle - int'(D_RX));
+    if (close_valid) settle_close(close_slot);
+    late_close = (frame_steps > 0) && (frame_steps != f.expected) && !in_time;
+    if (frame_steps == 0) begin
+      slot = (cycle > last_slot + 1) ? cycle : last_slot + 1;
+      if (slot < head_free) slot = head_free;
+      head_free = slot + 1;
+      last_slot = slot;
+    end
+    if (late_close) begin
+      close_valid = 1'b1;
+      close_slot = (cycle > last_slot + 1) ? cycle : last_slot + 1;
+      close_beat = pend_valid ? pend_beat : -1;
+      close_merge_ok = 1'b1;
+    end
+    if (pend_valid) begin
+      held[pend_beat].pending--;
+      if (held[pend_beat].last_slot_of_beat < slot) held[pend_beat].last_slot_of_beat = slot;
+      pend_valid = 1'b0;
+    end
+    if (frame_steps == f.expected) begin
+      return;
+    end
+    exp_short++;
+    broken = 1'b1;
+    if (frame_steps > 0 && in_time) begin
+      expected[last_step_exp].ctx.last = 1'b1;
+      expected[last_step_exp].short_frame = 1'b1;
+      expected[last_step_exp].overrun = overrun;
+    end else begin
+      expect_t e;
+      e = '{default: 0};
+      e.close = 1'b1;
+      e.ctx = '0;
+      e.ctx.tag = f.desc.tag;
+      e.ctx.record = RECORD_W'(f.record);
+      e.short_frame = 1'b1;
+      e.overrun = overrun;
+      expected.push_back(e);
+    end
+  endtask
+
+  // DRIVERS AND MONITOR
+  int cycle = -1;
+  int errors;
+  int beat_ptr;
+  int exp_ptr;
+  int desc_ptr;
+  int act_ptr;
+  int got_overrun;
+  int got_no_desc;
+  int got_underrun;
+  int got_short;
+  int got_long;
+  int got_steps;
+  int got_closes;
+  int seed;
+  string scenario;
+  bit checking = 1'b1;
+  bit quiet = 1'b0;
+
+  int scenario_errors;
+
+  task automatic error(string message);
+    errors++;
+    scenario_errors++;
+    if (scenario_errors <= MAX_ERRORS) begin
+      $display("ERROR %s cycle %0d: %s", scenario, cycle, message);
+    end
+  endtask
+
+  task automatic show_head(int index);
+    dec_head_valid <= (index < frames.size());
+    dec_head <= '0;
+    dec_head_record <= '0;
+    dec_head_fresh <= 1'b0;
+    dec_head_len_mod <= '0;
+    dec_head_len_periods <= '0;
+    dec_head_active <= '0;
+    dec_head_offset <= '0;
+    if (index < frames.size()) begin
+      frame_t f;
+      int t;
+      f = frames[index];
+      t = code[f.desc.slot].t;
+      dec_head <= f.desc;
+      dec_head_record <= RECORD_W'(f.record);
+      dec_head_fresh <= f.fresh;
+      dec_head_len_mod <= PHASE_W'(int'(f.desc.length) % t);
+      dec_head_len_periods <= PERIOD_W'((int'(f.desc.length) / t) % 128);
+      dec_head_active <= PROC_W'(f.active);
+      dec_head_offset <= OFS_W'(f.offset);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    // Nothing may come out of a reset
+    if (quiet && (out_valid || out_close || dec_head_bind || dec_head_lost || |events.pulse)) begin
+      error($sformatf("output during reset: step %b close %b bind %b lost %b events %h", out_valid,
+                      out_close, dec_head_bind, dec_head_lost, events.pulse));
+    end
+
+    // Descriptor head
+    if (rst_n && !srst && !checking && (dec_head_bind || dec_head_lost)) begin
+      desc_ptr++;
+    end
+    if (rst_n && !srst && checking && (dec_head_bind || dec_head_lost)) begin
+      if (act_ptr >= desc_action.size()) begin
+        error("descriptor action beyond the model");
+      end else if (desc_action[act_ptr] != int'(dec_head_bind)) begin
+        error($sformatf("descriptor %0d: expected %s", act_ptr,
+                        desc_action[act_ptr] ? "bind" : "lost"));
+      end
+      act_ptr++;
+      desc_ptr++;
+    end
+    show_head(desc_ptr);
+
+    // Steps and close notices
+    // A close that comes with a step ends the frame before that step.
+    if (rst_n && checking && out_close) begin
+      got_closes++;
+      if (exp_ptr >= expected.size() || !expected[exp_ptr].close) begin
+        error($sformatf("unexpected close (output %0d)", exp_ptr));
+      end else begin
+        expect_t e;
+        e = expected[exp_ptr];
+        exp_ptr++;
+        if (!out_valid && (out_step.ctx.record != e.ctx.record || out_step.ctx.tag != e.ctx.tag ||
+                           out_short != 1'b1 || out_overrun != e.overrun)) begin
+          error($sformatf("close of tag %h: got tag %h, short %b, overrun %b (expected %b)",
+                          e.ctx.tag, out_step.ctx.tag, out_short, out_overrun, e.overrun));
+        end
+        if (out_close_overrun != e.overrun) begin
+          error($sformatf("close of tag %h: overrun expected %b, got %b", e.ctx.tag, e.overrun,
+                          out_close_overrun));
+        end
+      end
+    end
+    if (rst_n && checking && out_valid) begin
+      got_steps++;
+      if (exp_ptr >= expected.size() || expected[exp_ptr].close) begin
+        error($sformatf("unexpected step (output %0d)", exp_ptr));
+        if (exp_ptr < expected.size()) exp_ptr++;
+      end else begin
+        expect_t e;
+        e = expected[exp_ptr];
+        exp_ptr++;
+        if (cycle != e.cycle) begin
+          error($sformatf("step %0d of tag %h: expected in cycle %0d, got %0d", e.ctx.phase,
+                          e.ctx.tag, e.cycle, cycle));
+        end
+        if (out_step.ctx != e.ctx) begin
+          error($sformatf("step of tag %h: ctx expected %h, got %h", e.ctx.tag, e.ctx,
+                          out_step.ctx));
+        end
+        if (out_step.marker != e.marker || out_step.wait_cycles != WAIT_W'(e.wait_cycles)) begin
+          error($sformatf("step of tag %h: marker/wait expected %0d/%0d, got %0d/%0d", e.ctx.tag,
+                          e.marker, e.wait_cycles, out_step.marker, out_step.wait_cycles));
+        end
+        if (out_step.llr_u != e.llr_u || out_step.llr_v != e.llr_v) begin
+          error($sformatf("step of tag %h: LLRs expected %h %h, got %h %h", e.ctx.tag, e.llr_u,
+                          e.llr_v, out_step.llr_u, out_step.llr_v));
+        end
+        if ({out_short, out_long, out_overrun, out_underrun} !=
+            {e.short_frame, e.long_frame, e.overrun, e.underrun}) begin
+          error($sformatf("step of tag %h: flags s/l/o/u expected %b%b%b%b, got %b%b%b%b",
+                          e.ctx.tag, e.short_frame, e.long_frame, e.overrun, e.underrun,
+                          out_short, out_long, out_overrun, out_underrun));
+        end
+      end
+    end
+    if (rst_n && checking && exp_ptr < expected.size() && !expected[exp_ptr].close &&
+        expected[exp_ptr].cycle < cycle) begin
+      error($sformatf("step of tag %h missing in cycle %0d", expected[exp_ptr].ctx.tag,
+                      expected[exp_ptr].cycle));
+      exp_ptr++;
+    end
+
+    // Events
+    if (rst_n && checking) begin
+      got_overrun += int'(events.pulse[CNT_OVERRUN]);
+      if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP")) $display("rtl overrun cycle %0d", cycle);
+      got_no_desc += int'(events.pulse[CNT_NO_DESC]);
+      if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP")) $display("rtl nodesc cycle %0d", cycle);
+      got_underrun += int'(events.pulse[CNT_UNDERRUN]);
+      got_short += int'(events.pulse[CNT_DEC_SHORT]);
+      got_long += int'(events.pulse[CNT_DEC_LONG]);
+    end
+
+    // Beats for the next cycle
+    cycle <= cycle + 1;
+    if (beat_ptr < beats.size() && beats[beat_ptr].cycle == cycle + 1) begin
+      s_llr_tvalid <= 1'b1;
+      s_llr_tdata  <= beats[beat_ptr].data;
+      s_llr_tuser  <= beats[beat_ptr].user;
+      s_llr_tlast  <= |beats[beat_ptr].user[4:3];
+      beat_ptr <= beat_ptr + 1;
+    end else begin
+      s_llr_tvalid <= 1'b0;
+      s_llr_tdata  <= 'x;
+      s_llr_tuser  <= 'x;
+      s_llr_tlast  <= 1'bx;
+    end
+  end
+
+  // SCENARIOS
+  task automatic run_scenario(string name, int frame_count, int error_pct, int max_len,
+                              int v_bias, int idle_pct, int partial_pct, int max_gap,
+                              int stale_tail, int frame_gap, bit allow_lost);
+    string only;
+    scenario = name;
+    scenario_errors = 0;
+    if ($value$plusargs("ONLY=%s", only) && only != name) begin
+      void'($urandom);
+      return;
+    end
+    prepare(cycle + 10, frame_count, error_pct, max_len, v_bias, idle_pct, partial_pct, max_gap,
+            stale_tail, frame_gap, allow_lost);
+    finish(name);
+
+    // Soft reset between scenarios, with the model restarting fresh
+    srst <= 1'b1;
+    repeat (3) @(posedge clk);
+    srst <= 1'b0;
+    frames.delete();
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic prepare(int start, int frame_count, int error_pct, int max_len, int v_bias,
+                         int idle_pct, int partial_pct, int max_gap, int stale_tail,
+                         int frame_gap, bit allow_lost);
+    make_codes(v_bias);
+    make_frames(frame_count, error_pct, max_len, allow_lost);
+    make_halves(stale_tail);
+    make_beats(start, idle_pct, partial_pct, max_gap, frame_gap);
+    run_model(start);
+    if ($test$plusargs("DUMP")) begin
+      foreach (frames[i]) begin
+        $display("frame %h len %0d exp %0d rate %0d slot %0d term %0d fresh %0d fate %0d stale %0d",
+                 frames[i].desc.tag, frames[i].desc.length, frames[i].expected,
+                 frames[i].desc.rate, frames[i].desc.slot, frames[i].desc.term, frames[i].fresh,
+                 frames[i].fate, frames[i].stale_before);
+      end
+      foreach (beats[i]) begin
+        $display("beat %0d cycle %0d user %h", i, beats[i].cycle, beats[i].user);
+      end
+      foreach (expected[i]) begin
+        $display("exp %0d close %0d cycle %0d tag %h last %0d", i, expected[i].close,
+                 expected[i].cycle, expected[i].ctx.tag, expected[i].ctx.last);
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        $display("code %0d t %0d punct %h", slot, code[slot].t, code[slot].punct);
+      end
+    end
+    beat_ptr = 0;
+    exp_ptr = 0;
+    desc_ptr = 0;
+    act_ptr = 0;
+    got_overrun = 0;
+    got_no_desc = 0;
+    got_underrun = 0;
+    got_short = 0;
+    got_long = 0;
+    got_steps = 0;
+    got_closes = 0;
+  endtask
+
+  task automatic finish(string name);
+    int last_cycle;
+    last_cycle = beats[$].cycle;
+    while (cycle < last_cycle + 200 + 2 * int'(CFG.llr_buf_depth) * 4) begin
+      @(posedge clk);
+    end
+    if (exp_ptr != expected.size()) begin
+      error($sformatf("%0d of %0d outputs seen", exp_ptr, expected.size()));
+    end
+    if (act_ptr != desc_action.size()) begin
+      error($sformatf("%0d of %0d descriptor actions seen", act_ptr, desc_action.size()));
+    end
+    if (got_overrun != exp_overrun || got_no_desc != exp_no_desc ||
+        got_underrun != exp_underrun || got_short != exp_short || got_long != exp_long) begin
+      error($sformatf(
+            "events overrun/no_desc/underrun/short/long expected %0d/%0d/%0d/%0d/%0d, got %0d/%0d/%0d/%0d/%0d",
+            exp_overrun, exp_no_desc, exp_underrun, exp_short, exp_long, got_overrun, got_no_desc,
+            got_underrun, got_short, got_long));
+    end
+    $display("%s: %0d beats, %0d steps, %0d closes, events o/n/u/s/l %0d/%0d/%0d/%0d/%0d, %0d errors",
+             name, beats.size(), got_steps, got_closes, exp_overrun, exp_no_desc, exp_underrun,
+             exp_short, exp_long, scenario_errors);
+  endtask
+
+  // A reset in mid-traffic, then a fresh stream whose first beat comes in
+  // the first cycle after the reset.
+  task automatic run_reset_scenario(string name, bit hard);
+    int cut;
+    int length;
+    string only;
+    scenario = name;
+    scenario_errors = 0;
+    if ($value$plusargs("ONLY=%s", only) && only != name) begin
+      return;
+    end
+    checking = 1'b0;
+    prepare(cycle + 10, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
+    cut = cycle + 40 + $urandom_range(120);
+    length = 2 + $urandom_range(4);
+    while (cycle < cut) @(posedge clk);
+    if (hard) rst_n <= 1'b0;
+    else srst <= 1'b1;
+    // Outputs registered before the reset edge may still show in its first
+    // cycle, so the check starts one cycle later.
+    repeat (2) @(posedge clk);
+    quiet = 1'b1;
+    repeat (length - 1) @(posedge clk);
+    checking = 1'b1;
+    prepare(cycle + 2, 60, 20, 16, 40, 20, 4, 8, 1, 0, 1'b1);
+    @(posedge clk);
+    if (hard) rst_n <= 1'b1;
+    else srst <= 1'b0;
+    quiet = 1'b0;
+    finish(name);
+    srst <= 1'b1;
+    repeat (3) @(posedge clk);
+    srst <= 1'b0;
+    frames.delete();
+    repeat (2) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    tag_next = 16'hfff0;
+    s_llr_tvalid = 1'b0;
+    frames.delete();
+    desc_ptr = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    run_scenario("clean", 60, 0, 12, 60, 30, 3, 4, 0, 0, 1'b0);
+    run_scenario("clean_dense", 60, 0, 20, 20, 5, 2, 3, 0, 0, 1'b0);
+    run_scenario("spaced_errors", 80, 40, 12, 60, 30, 5, 6, 1, 16, 1'b0);
+    run_scenario("errors", 80, 30, 12, 60, 30, 5, 6, 1, 0, 1'b1);
+    run_scenario("overrun", 80, 10, 16, 10, 1, 2, 2, 1, 0, 1'b1);
+    run_scenario("mixed", 200, 20, 16, 40, 20, 4, 8, 1, 0, 1'b1);
+    run_reset_scenario("soft_reset", 1'b0);
+    run_reset_scenario("hard_reset", 1'b1);
+
+    if (errors != 0) begin
+      $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
+    end
+    $display("PASS tb_pfc_rmrx");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #2000000;
+    $fatal(1, "tb_pfc_rmrx: watchdog, seed %0d", seed);
+  end
+
+endmodule

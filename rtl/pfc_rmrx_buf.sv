@@ -1,0 +1,349 @@
+// LLR input buffer and unpack window of pfc_rmrx, with the overrun decision.
+module pfc_rmrx_buf #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+    parameter type half_t = logic,
+    parameter int unsigned WINDOW = 12,  // halves
+    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // Lint counts the disable iff of the assertions as a synchronous use.
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic srst,
+    input logic [TIME_W-1:0] cycle,
+
+    // LLR in
+    input logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] s_llr_tdata,
+    input logic [        pfc_pkg::PK_USER_W-1:0] s_llr_tuser,
+    input logic                                  s_llr_tvalid,
+
+    // Window toward the decision
+    output half_t window_q[WINDOW],
+    output logic [$clog2(WINDOW+1)-1:0] window_count_q,
+    input logic [$clog2(WINDOW+1)-1:0] consume,
+
+    // Accepted beat and drops
+    output logic drop_beat,
+    output logic arrive_first,  // accepted with a frame start and none stored before it
+    output logic [pfc_pkg::TAG_W-1:0] arrive_tag
+);
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LLR_W = pfc_pkg::LLR_W;
+  localparam int unsigned HALF_W = LANES * LLR_W;
+  localparam int unsigned BUF_DEPTH = CFG.llr_buf_depth;
+  localparam int unsigned WIN_W = $clog2(WINDOW + 1);
+  // Beats that wait for their drop decision need room beyond the held ones.
+  localparam int unsigned RAM_DEPTH = BUF_DEPTH + 4;
+  localparam int unsigned RAM_PTR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_LEVEL_W = $clog2(RAM_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(RAM_DEPTH + WINDOW + 4) + 1;
+  localparam int unsigned TAG_W = pfc_pkg::TAG_W;
+
+  // Packed-stream TUSER, bit 0 (partial) last
+  typedef struct packed {
+    logic [TAG_W-1:0] tag1;
+    logic [TAG_W-1:0] tag0;
+    logic [1:0]       mrk;
+    logic [1:0]       eof;
+    logic [1:0]       sof;
+    logic             partial;
+  } pk_user_t;
+
+  typedef struct packed {
+    pk_user_t          user;
+    logic [TIME_W-1:0] arrival;
+    logic              cut;      // a later beat of the stream was dropped
+  } beat_ctrl_t;
+
+  typedef struct packed {
+    logic [2*HALF_W-1:0] data;
+    beat_ctrl_t          ctrl;
+  } beat_t;
+
+  // ARRIVAL STAGES
+  // A beat is stored two cycles after it is taken, once the decisions that
+  // tell whether the buffer can hold it are made.
+  beat_t arrive_q      [2];
+  logic  arrive_valid_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_valid_q[0] <= 1'b0;
+      arrive_valid_q[1] <= 1'b0;
+    end else begin
+      arrive_valid_q[0] <= s_llr_tvalid && !srst;
+      arrive_valid_q[1] <= arrive_valid_q[0] && !srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrive_q[0] <= '{
+        data: s_llr_tdata,
+        ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, cut: 1'b0}
+    };
+    arrive_q[1] <= arrive_q[0];
+  end
+
+  // BUFFER AND WINDOW SIGNALS
+  beat_ctrl_t                   buf_ctrl_q                                           [RAM_DEPTH];
+  logic       [  RAM_PTR_W-1:0] buf_wr_q;
+  logic       [  RAM_PTR_W-1:0] buf_rd_q;
+  logic       [RAM_LEVEL_W-1:0] buf_level_q;
+  logic                         buf_write;
+  logic                         buf_read;
+  logic       [   2*HALF_W-1:0] buf_rdata;
+  beat_ctrl_t                   read_ctrl_q;
+  logic                         read_pending_q;
+  logic                         bypass;
+  logic       [RAM_LEVEL_W-1:0] ram_sof_q;  // stored beats with a frame start
+  logic                         read_sof;
+  half_t                        window_next                                          [   WINDOW];
+  logic       [            2:0] append_count;
+  half_t                        append_half                                          [        4];
+  half_t                        read_half                                            [        2];
+  half_t                        bypass_half                                          [        2];
+  logic       [            1:0] read_count;
+  logic       [            1:0] bypass_count;
+  logic       [      WIN_W+1:0] window_need;
+
+  // OCCUPANCY
+  // A beat is held until all its halves are consumed, and a step is consumed
+  // three cycles after its slot. The drop decision for a beat taken in cycle
+  // c is made in cycle c + 2 against the accepted beats before it less those
+  // consumed by the end of that cycle, which are the beats held in cycle c.
+  logic       [    COUNT_W-1:0] accepted_q;
+  logic       [    COUNT_W-1:0] finished_q;
+  logic       [    COUNT_W-1:0] finished_next;
+  logic       [    COUNT_W-1:0] held;
+  logic       [      WIN_W-1:0] finished_now;
+  logic                         decide;
+  logic                         dead_q;  // a beat was dropped, no frame start since
+  logic                         arrive_sof;
+  logic                         accept;
+  logic       [  RAM_PTR_W-1:0] prev_idx_q;  // buffer word of the last accepted beat
+  logic                         prev_unread_q;  // it is still in the buffer
+  logic                         prev_pending_q;  // it is being read into the window
+  logic                         cut_ram;
+  logic                         cut_read;
+  logic                         cut_pending;
+  logic                         cut_window;
+
+  always_comb begin
+    finished_now = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (i < int'(consume) && window_q[i].beat_last) begin
+        finished_now = finished_now + 1'b1;
+      end
+    end
+  end
+
+  assign finished_next = finished_q + COUNT_W'(finished_now);
+  assign held = accepted_q - finished_next;
+  // Beats after a dropped one are discarded here up to the next frame start,
+  // so that they are never held.
+  assign arrive_sof = arrive_q[1].ctrl.user.sof[0] ||
+      (arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial);
+  assign decide = arrive_valid_q[1] && !srst;
+  assign drop_beat = decide && (held >= COUNT_W'(BUF_DEPTH));
+  assign accept = decide && !drop_beat && (!dead_q || arrive_sof);
+
+  // A dropped beat ends the frame at the last accepted beat, which is still
+  // held and so cannot have left the window.
+  assign cut_read = drop_beat && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
+  assign cut_ram = drop_beat && prev_unread_q && !cut_read;
+  assign cut_pending = drop_beat && prev_pending_q;
+  assign cut_window = drop_beat && !prev_unread_q && !prev_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+      finished_q <= '0;
+      prev_idx_q <= '0;
+      prev_unread_q <= 1'b0;
+      prev_pending_q <= 1'b0;
+      dead_q <= 1'b1;
+    end else if (srst) begin
+      accepted_q <= '0;
+      finished_q <= '0;
+      prev_unread_q <= 1'b0;
+      prev_pending_q <= 1'b0;
+      dead_q <= 1'b1;
+    end else begin
+      finished_q <= finished_next;
+      if (drop_beat) begin
+        dead_q <= 1'b1;
+      end else if (accept) begin
+        dead_q <= 1'b0;
+      end
+      prev_pending_q <= 1'b0;
+      if (accept) begin
+        accepted_q <= accepted_q + 1'b1;
+        prev_idx_q <= buf_wr_q;
+        prev_unread_q <= buf_write;
+      end else if (prev_unread_q && buf_read && (buf_rd_q == prev_idx_q)) begin
+        prev_unread_q  <= 1'b0;
+        prev_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // Frame start seen on arrival
+  logic pending_sof;
+
+  assign pending_sof = read_pending_q && (read_ctrl_q.user.sof[0] ||
+      (read_ctrl_q.user.sof[1] && !read_ctrl_q.user.partial));
+  assign arrive_tag = arrive_q[1].ctrl.user.sof[0] ? arrive_q[1].ctrl.user.tag0 :
+      arrive_q[1].ctrl.user.tag1;
+  assign arrive_first = accept && arrive_sof && !pending_sof && (ram_sof_q == '0);
+
+  // INPUT BUFFER
+  // A read or a bypass is started only when its halves fit even if nothing
+  // is consumed meanwhile, so the window never overflows.
+  assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
+  assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
+  assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
+  assign buf_write = accept && !bypass;
+  assign read_sof = buf_read && (buf_ctrl_q[buf_rd_q].user.sof[0] ||
+      (buf_ctrl_q[buf_rd_q].user.sof[1] && !buf_ctrl_q[buf_rd_q].user.partial));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_q <= '0;
+      buf_rd_q <= '0;
+      buf_level_q <= '0;
+      read_pending_q <= 1'b0;
+      ram_sof_q <= '0;
+    end else if (srst) begin
+      buf_wr_q <= '0;
+      buf_rd_q <= '0;
+      buf_level_q <= '0;
+      read_pending_q <= 1'b0;
+      ram_sof_q <= '0;
+    end else begin
+      if (buf_write) begin
+        buf_wr_q <= (buf_wr_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_wr_q + 1'b1;
+      end
+      ram_sof_q <= ram_sof_q + RAM_LEVEL_W'(buf_write && arrive_sof) - RAM_LEVEL_W'(read_sof);
+      if (buf_read) begin
+        buf_rd_q <= (buf_rd_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_rd_q + 1'b1;
+      end
+      buf_level_q <= buf_level_q + RAM_LEVEL_W'(buf_write) - RAM_LEVEL_W'(buf_read);
+      read_pending_q <= buf_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buf_write) begin
+      buf_ctrl_q[buf_wr_q] <= arrive_q[1].ctrl;
+    end
+    if (cut_ram) begin
+      buf_ctrl_q[prev_idx_q].cut <= 1'b1;
+    end
+    if (buf_read) begin
+      read_ctrl_q <= buf_ctrl_q[buf_rd_q];
+      read_ctrl_q.cut <= buf_ctrl_q[buf_rd_q].cut || cut_read;
+    end
+  end
+
+  pfc_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(2 * HALF_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (buf_write),
+      .waddr(buf_wr_q),
+      .wdata(arrive_q[1].data),
+      .re   (buf_read),
+      .raddr(buf_rd_q),
+      .rdata(buf_rdata)
+  );
+
+  // UNPACK WINDOW
+  function automatic half_t make_half(input logic [2*HALF_W-1:0] data, input beat_ctrl_t ctrl,
+                                      input logic cut, input logic second);
+    half_t half;
+    half.llr = second ? data[2*HALF_W-1:HALF_W] : data[HALF_W-1:0];
+    half.sof = ctrl.user.sof[second];
+    half.eof = ctrl.user.eof[second];
+    half.mrk = ctrl.user.mrk[second];
+    half.tag = second ? ctrl.user.tag1 : ctrl.user.tag0;
+    half.arrival = ctrl.arrival;
+    half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
+    half.beat_first = !second;
+    half.beat_last = second || ctrl.user.partial;
+    return half;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      read_half[k]   = make_half(buf_rdata, read_ctrl_q, cut_pending, k[0]);
+      bypass_half[k] = make_half(arrive_q[1].data, arrive_q[1].ctrl, 1'b0, k[0]);
+    end
+    read_count = !read_pending_q ? 2'd0 : read_ctrl_q.user.partial ? 2'd1 : 2'd2;
+    bypass_count = !bypass ? 2'd0 : arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
+    append_count = 3'(read_count) + 3'(bypass_count);
+    // Read halves first, then bypass halves
+    append_half[0] = (read_count != 2'd0) ? read_half[0] : bypass_half[0];
+    append_half[1] = (read_count == 2'd2) ? read_half[1] :
+        (read_count == 2'd1) ? bypass_half[0] : bypass_half[1];
+    append_half[2] = (read_count == 2'd2) ? bypass_half[0] : bypass_half[1];
+    append_half[3] = bypass_half[1];
+  end
+
+
+  always_comb begin
+    int kept;
+    kept = int'(window_count_q) - int'(consume);
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_next[slot] = window_q[slot];
+      for (int from = slot; from < WINDOW; from ++) begin
+        if (slot < kept && from == slot + int'(consume)) begin
+          window_next[slot] = window_q[from];
+        end
+      end
+      for (int k = 0; k < 4; k++) begin
+        if (slot >= kept && slot == kept + k && k < int'(append_count)) begin
+          window_next[slot] = append_half[k];
+        end
+      end
+      if (cut_window && slot == kept - 1) begin
+        window_next[slot].cut = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+    end else if (srst) begin
+      window_count_q <= '0;
+    end else begin
+      window_count_q <= window_count_q - WIN_W'(consume) + WIN_W'(append_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_q <= window_next;
+  end
+
+
+  // ASSERTIONS
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
+  else $error("pfc_rmrx_buf: write into a full LLR buffer");
+
+  a_cut_target :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_window |-> window_count_q > WIN_W'(consume))
+  else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
+
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
+  else $error("pfc_rmrx_buf: window overflow");
+
+  a_consume_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) WIN_W'(consume) <= window_count_q)
+  else $error("pfc_rmrx_buf: consumed more halves than held");
+
+endmodule

@@ -1,0 +1,193 @@
+// Output stages of pfc_rmrx: tail patch, wait, gaps and the step register.
+module pfc_rmrx_issue #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+    parameter type issue_t = logic,
+    parameter type llr_step_t = pfc_pkg::pfc_types#(CFG)::llr_step_t,
+    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // Lint counts the disable iff of the assertions as a synchronous use.
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic srst,
+    input logic [TIME_W-1:0] cycle,
+
+    // Decision of the cycle
+    input logic in_step,
+    input logic in_close,
+    input logic in_pending,  // one-step terminated frame whose tail is read now
+    input issue_t in_issue,
+    input logic [pfc_pkg::TAIL_W-1:0] tail_now,
+    input logic drop_beat,
+    input logic nodesc_pulse,
+
+    // Steps toward pfc_dec_core and pfc_time
+    output logic      out_valid,
+    output llr_step_t out_step,
+    output logic      out_close,
+    output logic      out_close_overrun,
+    output logic      out_short,
+    output logic      out_long,
+    output logic      out_overrun,
+    output logic      out_underrun,
+
+    output pfc_pkg::pfc_events_t events
+);
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LLR_W = pfc_pkg::LLR_W;
+  localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
+  // Beat on the port to the step leaving the output register, with no backlog
+  localparam int unsigned PIPE_DELAY = pfc_pkg::D_RX;
+  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
+  localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
+
+  // STAGE B REGISTERS
+  logic   b_valid;
+  logic   b_close;
+  logic   b_pending;
+  issue_t b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid   <= 1'b0;
+      b_close   <= 1'b0;
+      b_pending <= 1'b0;
+    end else begin
+      b_valid   <= in_step && !srst;
+      b_close   <= in_close && !srst;
+      b_pending <= in_pending && !srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b <= in_issue;
+  end
+
+  // STAGE C: TAIL PATCH, WAIT AND GAPS
+  // A gap counts only inside a run of steps, so never before a step whose
+  // count restarts at a fresh start or after missing steps.
+  // A one-step terminated frame learns its tail length one cycle after it
+  // binds, so its last and long flags are settled here.
+  logic              c_last;
+  logic              c_short;
+  logic              c_long;
+  logic              c_underrun;
+  logic [TIME_W-1:0] c_age;
+  logic [WAIT_W-1:0] c_wait;
+
+  always_comb begin
+    c_last  = b.last;
+    c_short = b.short_frame;
+    c_long  = b.long_frame;
+    if (b_pending) begin
+      if (b.end_half) begin
+        c_last  = 1'b1;
+        c_short = (tail_now != '0);
+      end else if (b.reveal) begin
+        c_last  = 1'b1;
+        c_short = (tail_now != '0);
+        c_long  = (tail_now == '0);
+      end else begin
+        c_last = (tail_now == '0);
+        c_long = (tail_now == '0);
+      end
+    end
+    c_age = cycle - b.arrival - TIME_W'(PIPE_DELAY - 1);
+    c_wait = c_age[TIME_W-1] ? '1 : WAIT_W'(c_age);
+    c_underrun = b_valid && (b.since != '0) && !out_valid;
+  end
+
+  // SHORT FRAME COUNT
+  // A close carried on a first step that is itself short ends two frames in
+  // one cycle, so the second count is owed to a later cycle.
+  logic [1:0] short_owed_q;
+  logic [2:0] short_total;
+  logic       short_pulse;
+
+  assign short_total = 3'(short_owed_q) + 3'((b_valid || b_close) && c_short) +
+      3'(b_valid && b_close);
+  assign short_pulse = (short_total != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_owed_q <= '0;
+    end else if (srst) begin
+      short_owed_q <= '0;
+    end else begin
+      short_owed_q <= 2'(short_total - 3'(short_pulse));
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_close <= 1'b0;
+      out_close_overrun <= 1'b0;
+      out_short <= 1'b0;
+      out_long <= 1'b0;
+      out_overrun <= 1'b0;
+      out_underrun <= 1'b0;
+      events <= '0;
+    end else begin
+      out_valid <= b_valid && !srst;
+      out_close <= b_close && !srst;
+      out_close_overrun <= b_close && b.close_overrun && !srst;
+      out_short <= (b_valid || b_close) && c_short && !srst;
+      out_long <= b_valid && c_long && !srst;
+      out_overrun <= (b_valid ? (c_short && b.cut) : (b_close && b.close_overrun)) && !srst;
+      out_underrun <= c_underrun && !srst;
+      events <= '0;
+      events.pulse[pfc_pkg::CNT_OVERRUN] <= drop_beat;
+      events.pulse[pfc_pkg::CNT_NO_DESC] <= nodesc_pulse && !srst;
+      events.pulse[pfc_pkg::CNT_UNDERRUN] <= c_underrun && !srst;
+      events.pulse[pfc_pkg::CNT_DEC_SHORT] <= short_pulse && !srst;
+      events.pulse[pfc_pkg::CNT_DEC_LONG] <= b_valid && c_long && !srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_step.marker <= b.marker;
+    out_step.wait_cycles <= c_wait;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [LLR_W-1:0] u_llr;
+      logic [LLR_W-1:0] v_llr;
+      u_llr = b.llr_u[lane*LLR_W+:LLR_W];
+      v_llr = b.need_v ? b.llr_v[lane*LLR_W+:LLR_W] : '0;
+      out_step.llr_u[lane] <= (u_llr == LLR_MIN) ? LLR_MIN_SAT : u_llr;
+      out_step.llr_v[lane] <= (v_llr == LLR_MIN) ? LLR_MIN_SAT : v_llr;
+    end
+    out_step.ctx <= '0;
+    out_step.ctx.tag <= b.tag;
+    out_step.ctx.record <= b.record;
+    out_step.ctx.slot <= b.slot;
+    out_step.ctx.rate <= b.rate;
+    out_step.ctx.punct_index <= b.punct;
+    out_step.ctx.phase <= b.phase;
+    out_step.ctx.period <= b.period;
+    out_step.ctx.since <= b.since;
+    out_step.ctx.active <= b.active;
+    out_step.ctx.offset <= b.offset;
+    out_step.ctx.erase <= b.erase;
+    out_step.ctx.fresh <= b.fresh;
+    out_step.ctx.first <= b.first;
+    out_step.ctx.last_data <= b.last_data;
+    out_step.ctx.last <= c_last;
+    out_step.ctx.tail <= b.tail;
+    out_step.ctx.term <= b.term;
+  end
+
+  // ASSERTIONS
+  a_short_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) short_total <= 3'd3)
+  else $error("pfc_rmrx: short frame count overflow");
+
+  // The stages from the port to the output register are fixed at five.
+  initial begin
+    assert (PIPE_DELAY == 5)
+    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages", PIPE_DELAY);
+  end
+
+endmodule
