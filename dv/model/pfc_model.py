@@ -677,8 +677,8 @@ class Registers:
 
     def event_at(self, cycle, counter, amount=1):
         """Event found after the run, logged in the counters that were live at `cycle`."""
-        start, counters, irq = max((e for e in self.epochs if e[0] <= cycle), key=lambda e: e[0],
-                                   default=self.epochs[0])
+        # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
+        start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
         counters[counter].add(cycle, amount)
         if counter < IRQ_W:
             irq[counter].add(cycle, 1)
@@ -938,6 +938,7 @@ class DecoderPath:
         self.held = []
         self.last_bind = -100
         self.last_taken = 0    # descriptors the last frame start took off the queue
+        self.taken = []        # (record, cycle, frame) of every descriptor taken off the queue
 
     def rst_release(self, cycle):
         self.rst_low = False
@@ -955,17 +956,32 @@ class DecoderPath:
     def open_chain(self, cycle):
         return EncoderPath.open_chain(self, cycle)
 
+    def _taken_late(self, cycle, frame):
+        """Last cycle in which a descriptor taken at `cycle` may still count as queued."""
+        margin = D_RX + 4
+        if frame is None:
+            return cycle + margin
+        if frame.steps:
+            slot = frame.steps[0].slot
+            if slot is None:
+                return float("inf")
+            return (cycle if slot < 0 else max(cycle, slot)) + margin
+        return float("inf") if frame.end_cycle is None else max(cycle, frame.end_cycle) + margin
+
+    def lagging(self, cycle):
+        """Descriptors already taken that the queue count may still show."""
+        self.taken = [entry for entry in self.taken if self._taken_late(entry[1], entry[2]) >= cycle - 16]
+        return sum(1 for _, taken, frame in self.taken if self._taken_late(taken, frame) >= cycle)
+
     def maybe_full(self, cycle, depth):
-        if len(self.queue) < depth:
-            return False
-        return None if self.last_bind >= cycle - 4 else True
+        if len(self.queue) >= depth:
+            return None if self.last_bind >= cycle - 4 else True
+        return None if len(self.queue) + self.lagging(cycle) >= depth else False
 
     def queued(self, cycle):
         """Possible queued-descriptor counts for a read in `cycle`."""
         count = len(self.queue)
-        if self.last_bind >= cycle - 4:
-            return set(range(count, count + self.last_taken + 1))
-        return {count}
+        return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
         for record in self.records:
@@ -1009,7 +1025,10 @@ class DecoderPath:
 
     # binding
     def _bind(self, cycle, tag):
+        # The specification gives no cycle at which a taken descriptor leaves the queued count, so
+        # the count may lag until the bound frame's first step enters the head.
         compares = 0
+        lost = []
         while self.queue:
             head = self.queue[0]
             distance = (tag - head.desc.tag) & 0xFFFF
@@ -1020,11 +1039,13 @@ class DecoderPath:
                 phase, expected = self._advance(head.desc)
                 self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts))
                 self.frames.append(self.frame)
+                self.taken.extend((record, cycle, self.frame) for record in lost + [head])
                 self.state = "frame"
                 return
             if distance >= 0x8000:
                 break
             self.queue.pop(0)
+            lost.append(head)
             compares += 1
             self._advance(head.desc)
             self._break()
@@ -1034,6 +1055,7 @@ class DecoderPath:
             self.last_taken = compares
             self.event(cycle + compares, CNT_DEC_LOST)
             self.event(cycle + compares, CNT_DEC_FRAMES)
+        self.taken.extend((record, cycle + compares, None) for record in lost)
         self.state = "nodesc"
 
     def _end_frame(self, cycle, short):

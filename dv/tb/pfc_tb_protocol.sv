@@ -135,7 +135,8 @@ module pfc_tb_protocol #(
   logic dec_in_frame;
   logic dec_frame_error;
 
-  function automatic logic [1:0] frame_walk(input logic in_frame, input logic [PK_USER_W-1:0] user);
+  function automatic logic [1:0] frame_walk(input logic in_frame, input logic [PK_USER_W-1:0] user,
+                                            input logic sof_restarts);
     logic state;
     logic error;
     state = in_frame;
@@ -143,7 +144,7 @@ module pfc_tb_protocol #(
     for (int h = 0; h < 2; h++) begin
       if (h == 0 || !user[0]) begin
         if (user[1+h]) begin
-          if (state) error = 1'b1;
+          if (state && !sof_restarts) error = 1'b1;
           state = 1'b1;
         end
         if (user[3+h]) begin
@@ -157,15 +158,16 @@ module pfc_tb_protocol #(
 
   always_comb begin
     logic [1:0] walk;
-    walk = frame_walk(coded_in_frame, m_coded_tuser);
+    walk = frame_walk(coded_in_frame, m_coded_tuser, 1'b0);
     coded_frame_error = m_coded_tvalid && m_coded_tready && walk[1];
-    walk = frame_walk(llr_in_frame, s_llr_tuser);
+    walk = frame_walk(llr_in_frame, s_llr_tuser, 1'b1);
     llr_frame_error = s_llr_tvalid && walk[1];
     dec_frame_error = m_dec_tvalid && m_dec_tready && !m_dec_tuser[2] &&
         (m_dec_tuser[1] == dec_in_frame);
   end
 
-  // A reset or an LLR drop can cut a frame, so the walk restarts at every sof.
+  // A reset can cut a coded frame, and LLR stimulus may leave out an eof on
+  // purpose, so the LLR walk restarts at every sof.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [1:0] walk;
     if (!rst_n) begin
@@ -175,11 +177,11 @@ module pfc_tb_protocol #(
     end else begin
       if (enc_srst_near) coded_in_frame <= 1'b0;
       else if (m_coded_tvalid && m_coded_tready) begin
-        walk = frame_walk(coded_in_frame, m_coded_tuser);
+        walk = frame_walk(coded_in_frame, m_coded_tuser, 1'b0);
         coded_in_frame <= walk[0];
       end
       if (s_llr_tvalid) begin
-        walk = frame_walk(llr_in_frame, s_llr_tuser);
+        walk = frame_walk(llr_in_frame, s_llr_tuser, 1'b1);
         llr_in_frame <= walk[0];
       end
       if (dec_srst_near) dec_in_frame <= 1'b0;
@@ -284,10 +286,11 @@ module pfc_tb_protocol #(
   assert property (@(posedge clk) disable iff (!rst_n) !llr_frame_error);
   a_dec_framing :
   assert property (@(posedge clk) disable iff (!rst_n || dec_srst_near) !dec_frame_error);
-  a_dec_closing_beat :
+  // A short frame ends with err on its last data beat, so only TLAST goes with err
+  // here. The checker tells closing beats from data beats.
+  a_dec_err_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dec_tvalid && m_dec_tuser[2] |-> m_dec_tlast && m_dec_tdata == '0 && !m_dec_tuser[0] &&
-      !m_dec_tuser[1]);
+      m_dec_tvalid && m_dec_tuser[2] |-> m_dec_tlast);
 
   // RESETS
   a_quiet_in_reset :
