@@ -263,8 +263,10 @@ offered. The delay from the LLR beat to the first offer of the decoded beat
 is LAT_DEC_PORT plus wait, exactly, so the time stack can subtract it. Any
 further delay is the sink's own stall.
 
-A closing beat (after an output FIFO overflow) has TLAST and err set,
-TDATA zero and marker and sof clear. It carries no decoded step.
+A closing beat (after an output FIFO overflow or a late short-frame end)
+has TLAST and err set, TDATA zero and marker and sof clear, and its wait
+field is not defined. It carries no decoded step. A frame cut short by an
+overrun follows the short-frame rules of "Binding LLR frames".
 
 The output FIFO counts every step written and not yet taken at decoded out,
 including the D_OUT stages. A data step is written only while fewer than
@@ -399,7 +401,9 @@ can be out of range). The queued-descriptor count of
 ENC_Q_STATUS and DEC_Q_STATUS counts accepted descriptors whose frame has
 not started (encoder: no step issued, decoder: not bound). A frame in
 flight holds its completion entry but no queue entry, and the queue is full
-when the count equals its depth. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
+when the count equals its depth. A decoder descriptor leaves the count when
+its frame binds, no later than D_RX cycles after the slot of the frame's
+first step. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
 no record is ready, and a pop with no ready record returns SLVERR. A write
 or a read of TBL_DATA increments the word index of TBL_ADDR afterwards,
 including on SLVERR, except after a write with WSTRB other than 0xF, which
