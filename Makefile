@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-tests py-tests top-tests mutants clean
+.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests formal formal-deep mutants clean
 all: lint test elab
 
 # LINT
@@ -63,11 +63,23 @@ unit-tests:
 	  if [ -f $(BUILD)/unit/$$u/pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: tb_$$u"; fi; \
 	done; echo "unit: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# Unit runs on further seeds that are listed as known issues: reported, never fatal
+known-units: unit-tests
+	@grep '^unit:' dv/tests/known_issues.txt | while read -r name reason; do \
+	  unit=$$(echo $$name | cut -d: -f2); seed=$$(echo $$name | cut -d: -f3); \
+	  dir=$(BUILD)/unit/$$unit/seed$$seed; mkdir -p $$dir; \
+	  if (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \
+	     && grep -q "^PASS tb_$$unit" $$dir/run.log; \
+	  then echo "PASS $$name (listed as a known issue; remove it from the list)"; \
+	  else echo "KNOWN $$name: $$reason"; fi; \
+	done
+
 # PYTHON CHECKS
 py-tests:
 	@$(PYTHON) dv/scripts/check_regs_header.py
 	@$(PYTHON) dv/tests/test_tables.py
 	@$(PYTHON) dv/tests/test_model.py
+	@$(PYTHON) dv/model/accuracy.py --quick
 
 # TOP-LEVEL TESTS
 TOP_NEEDS ?= enc
@@ -75,7 +87,20 @@ top-tests:
 	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) \
 	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
-test: unit-tests py-tests top-tests
+test: unit-tests known-units py-tests top-tests
+
+# FORMAL
+# The unbounded proof covers processor 0; formal-deep adds a bounded check of
+# two processors (depth 40, about ten minutes), which stays outside CI.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby prove > $(BUILD)/formal/prove.log 2>&1 \
+	  && echo "formal: pfc_banks prove passed" || { tail -20 $(BUILD)/formal/prove.log; echo "formal: pfc_banks prove failed"; exit 1; }
+
+formal-deep:
+	@mkdir -p $(BUILD)/formal
+	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby bmc_two > $(BUILD)/formal/bmc_two.log 2>&1 \
+	  && echo "formal: pfc_banks bmc_two passed" || { tail -20 $(BUILD)/formal/bmc_two.log; echo "formal: pfc_banks bmc_two failed"; exit 1; }
 
 # MUTANTS
 mutants:

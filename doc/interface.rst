@@ -501,9 +501,12 @@ reveals the end (or the dropped beat) is taken no later than the slot of
 that last step, the frame's last decoded information step carries TLAST and
 err. Otherwise the end reaches the decoder as a close notice after the step
 has passed: it rides on the next frame's first step when that step is ready
-in the close's slot, and the output then gives the frame's last data beat
-TLAST and err if that beat has not yet been written; in every other case a
+in the close's slot. The output then gives the frame's last data beat TLAST
+and err if that beat has not yet been written, which holds exactly when its
+slot is the one just before the carrying step's slot. In every other case a
 closing beat is written, but only if the frame has beats without TLAST. A
+closing beat for a riding close is written in the cycle before the carrying
+step's write and does not delay it. A
 short end inside the tail sets no err on decoded beats, only
 ``short_frame`` in the record. A short frame with no information step
 produces no output beat. No
@@ -582,9 +585,13 @@ last active processor are output.
 
 A pre-store bank conflict is resolved in BANKMAP order: access k is dropped
 when an access j < k of the same step names the same bank. A dropped write
-leaves its word unwritten. A dropped read makes its input 0 and its result
-undelivered, unless the edge is masked, in which case the mask rule
-applies.
+leaves its word unwritten, and the check that later reads that word takes
+whatever it holds (a message of an earlier bit in this or another code, or
+the power-up contents, where -128 counts as -127). Its results are delivered
+under the usual rules, so the decisions of the bits that depend on it are
+not defined. A dropped read makes its input 0 and its result undelivered,
+unless the edge is masked, in which case the mask rule applies. Every step
+with a dropped access is counted and flagged.
 
 Latency
 ~~~~~~~

@@ -7,7 +7,6 @@ module pfc_cnu #(
     // Lint counts the disable iff of the assertions as a synchronous use.
     input  logic                                                                 rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                                                 in_valid,
     input  logic [pfc_dec_pkg::NUM_EDGES-1:0][CFG.lanes-1:0][pfc_pkg::MSG_W-1:0] in_msg,
     input  logic [        pfc_pkg::OFS_W-1:0]                                    in_offset,
     output logic [pfc_dec_pkg::NUM_EDGES-1:0][CFG.lanes-1:0][pfc_pkg::MSG_W-1:0] out_msg
@@ -77,6 +76,11 @@ module pfc_cnu #(
       for (int edge_i = 0; edge_i < NUM_EDGES; edge_i++) begin
         sign[edge_i] = in_msg[edge_i][lane][MSG_W-1];
         mag[edge_i]  = sign[edge_i] ? MAG_W'(-in_msg[edge_i][lane]) : in_msg[edge_i][lane][MAG_W-1:0];
+        // A word left unwritten by a dropped pre-store write can hold -128,
+        // which has no 7-bit magnitude and is read as -127.
+        if (in_msg[edge_i][lane] == MSG_W'(8'h80)) begin
+          mag[edge_i] = '1;
+        end
       end
       stage1_d[lane].sign = sign;
       stage1_d[lane].parity = ^sign;
@@ -110,12 +114,10 @@ module pfc_cnu #(
   end
 
   // ASSERTIONS
-  // A message of -128 has no 7-bit magnitude, and messages are saturated at 127.
-  // Idle cycles carry whatever the stores hold, so only valid steps are checked.
   for (genvar edge_g = 0; edge_g < NUM_EDGES; edge_g++) begin : g_check
     for (genvar lane_g = 0; lane_g < LANES; lane_g++) begin : g_lane
       a_no_min_value :
-      assert property (@(posedge clk) disable iff (!rst_n) in_valid -> in_msg[edge_g][lane_g] != 8'h80);
+      assert property (@(posedge clk) disable iff (!rst_n) out_msg[edge_g][lane_g] != 8'h80);
     end
   end
 

@@ -240,6 +240,9 @@ module pfc_dctl #(
   end
 
   // ASSERTIONS
+  // Simulation only. The proof flow reads the one-expression bank
+  // assertions of pfc_bank and cannot parse these.
+`ifndef FORMAL
   a_reach_count :
   assert property (@(posedge clk) disable iff (!rst_n) reach_count_q <= COUNT_W'(REACH_WINDOW));
 
@@ -258,5 +261,6 @@ module pfc_dctl #(
   a_conflict_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_conflict_event |-> out_ctl.valid && out_ctl.conflict);
+`endif
 
 endmodule

@@ -146,11 +146,15 @@ module pfc_dec_core #(
   end
 
   // ASSERTIONS
+  // Simulation only. The proof flow reads the one-expression bank
+  // assertions of pfc_bank and cannot parse these.
+`ifndef FORMAL
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       in_valid |-> ##CORE_LATENCY out_valid);
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+`endif
 
 endmodule

@@ -252,7 +252,6 @@ module pfc_dproc #(
   ) u_cnu (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s3_go_q),
       .in_msg   (cnu_in_q),
       .in_offset(s3_offset_q),
       .out_msg  (cn_out)
@@ -405,6 +404,9 @@ module pfc_dproc #(
   end
 
   // ASSERTIONS
+  // Simulation only. The proof flow reads the one-expression bank
+  // assertions of pfc_bank and cannot parse these.
+`ifndef FORMAL
   a_fixed_delay :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       in_link.ctl.valid |-> ##D_PROC out_link.ctl.valid);
@@ -425,5 +427,6 @@ module pfc_dproc #(
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_link.ctl.valid));
+`endif
 
 endmodule

@@ -145,6 +145,9 @@ module pfc_post_store #(
   end
 
   // ASSERTIONS
+  // Simulation only. The proof flow reads the one-expression bank
+  // assertions of pfc_bank and cannot parse these.
+`ifndef FORMAL
   a_bank_found :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> write_found);
 
@@ -155,5 +158,6 @@ module pfc_post_store #(
   a_bank_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid |-> write_bank < POST_BANK_W'(POST_BANKS));
+`endif
 
 endmodule

@@ -81,9 +81,13 @@ module pfc_pre_store #(
   end
 
   // ASSERTIONS
+  // Simulation only. The proof flow reads the one-expression bank
+  // assertions of pfc_bank and cannot parse these.
+`ifndef FORMAL
   for (genvar read_g = 0; read_g < NUM_PRE_EDGES; read_g++) begin : g_read_check
     a_one_source :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_select_q[read_g]));
   end
+`endif
 
 endmodule

@@ -6,7 +6,8 @@ module tb_dec_core_run
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter int unsigned SEED = 1,
     parameter int unsigned RESET_MODE = 0,  // 0 none, 1 srst, 2 rst_n
-    parameter bit CONFLICT = 1'b0,
+    parameter bit CONFLICT = 1'b0,  // dropped check reads
+    parameter bit WRITE_DROP = 1'b0,  // dropped entry writes
     parameter int unsigned NUM_STEPS = 2000,
     parameter string CODE0 = "",  // generated code for slot 0, else a random one
     parameter string CODE1 = ""
@@ -275,6 +276,14 @@ module tb_dec_core_run
     rows[slot][1].bankmap[7].bank = rows[slot][1].bankmap[0].bank;
   endfunction
 
+  // Entry writes of two phases of slot 0 lose to an earlier write. Their
+  // words are never written, so the checks that read them see whatever the
+  // bank held.
+  function automatic void add_write_drops(input int slot);
+    rows[slot][0].bankmap[2].bank = rows[slot][0].bankmap[0].bank;
+    rows[slot][code_t[slot]-1].bankmap[3].bank = rows[slot][code_t[slot]-1].bankmap[1].bank;
+  endfunction
+
   function automatic bit [7:0] drop_mask(input tbl_row_t row);
     bit [7:0] drop = '0;
     for (int k = 0; k < 8; k++)
@@ -375,6 +384,13 @@ module tb_dec_core_run
   bits_t exp_hard_v[];
   bit exp_conflict[];
 
+  // Values that depend on a never-written pre-store word are unknown to
+  // the model. Each carries a taint bit, per edge or per decision, and
+  // the checker skips tainted values.
+  bit [5:0] exp_msg_taint[];
+  bit exp_hard_u_taint[];
+  bit exp_hard_v_taint[];
+
   function automatic int sat127(input int value);
     return (value > 127) ? 127 : (value < -127) ? -127 : value;
   endfunction
@@ -396,13 +412,26 @@ module tb_dec_core_run
     bits_t in_hard_u[];
     bits_t in_hard_v[];
     msgs_t c2v[];
+    bit [5:0] in_taint[];
+    bit in_hard_u_taint[];
+    bit in_hard_v_taint[];
+    bit [5:0] c2v_taint[];
+    bit [3:0] write_dropped[];
     in_msgs = new[n];
     in_hard_u = new[n];
     in_hard_v = new[n];
     c2v = new[n];
+    in_taint = new[n];
+    in_hard_u_taint = new[n];
+    in_hard_v_taint = new[n];
+    c2v_taint = new[n];
+    write_dropped = new[n];
     exp_msgs = new[NP * n];
     exp_hard_u = new[NP * n];
     exp_hard_v = new[NP * n];
+    exp_msg_taint = new[NP * n];
+    exp_hard_u_taint = new[NP * n];
+    exp_hard_v_taint = new[NP * n];
     exp_conflict = new[n];
     for (int i = 0; i < n; i++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -414,10 +443,17 @@ module tb_dec_core_run
         in_hard_v[i][lane] = v[7];
       end
       exp_conflict[i] = |drop_mask(rows[steps[i].ctx.slot][steps[i].ctx.phase]);
+      write_dropped[i] = drop_mask(rows[steps[i].ctx.slot][steps[i].ctx.phase]) [3:0];
+      in_taint[i] = '0;
+      in_hard_u_taint[i] = 0;
+      in_hard_v_taint[i] = 0;
     end
 
     for (int p = 0; p < NP; p++) begin
-      for (int i = 0; i < n; i++) c2v[i] = '0;
+      for (int i = 0; i < n; i++) begin
+        c2v[i] = '0;
+        c2v_taint[i] = '0;
+      end
 
       // checks
       for (int i = 0; i < n; i++) begin
@@ -428,6 +464,7 @@ module tb_dec_core_run
         int delay[6];
         bit masked[6];
         bit dropped[6];
+        bit [5:0] taint;
         if (p >= steps[i].ctx.active) continue;
         delay[0] = 0;
         delay[1] = code_m[slot];
@@ -435,6 +472,10 @@ module tb_dec_core_run
         for (int e = 0; e < 6; e++) begin
           masked[e]  = delay[e] > since;
           dropped[e] = (e >= 2) && drop[4+e-2];
+          taint[e]   = 0;
+          if (!masked[e] && !dropped[e]) begin
+            taint[e] = in_taint[i-delay[e]][e] || (e >= 2 && write_dropped[i-delay[e]][e-2]);
+          end
         end
         for (int lane = 0; lane < LANES; lane++) begin
           int value[6];
@@ -464,6 +505,7 @@ module tb_dec_core_run
             end
             if (entry[i] - entry[target] > M_MAX) continue;
             c2v[target][e][lane] = 8'(result);
+            c2v_taint[target][e] = |(taint & ~(6'b1 << e));
           end
         end
       end
@@ -483,12 +525,21 @@ module tb_dec_core_run
           exp_hard_v[p*n+i][lane] = act ? (lam_v + c[0] + c[1] + c[2] < 0) : in_hard_v[i][lane];
           exp_hard_u[p*n+i][lane] = act ? (lam_u + c[3] + c[4] + c[5] < 0) : in_hard_u[i][lane];
         end
+        for (int e = 0; e < 3; e++) begin
+          exp_msg_taint[p*n+i][e]   = act && |(c2v_taint[i][2:0] & ~(3'b1 << e));
+          exp_msg_taint[p*n+i][3+e] = act && |(c2v_taint[i][5:3] & ~(3'b1 << e));
+        end
+        exp_hard_v_taint[p*n+i] = act ? |c2v_taint[i][2:0] : in_hard_v_taint[i];
+        exp_hard_u_taint[p*n+i] = act ? |c2v_taint[i][5:3] : in_hard_u_taint[i];
       end
 
       for (int i = 0; i < n; i++) begin
-        in_msgs[i]   = exp_msgs[p*n+i];
+        in_msgs[i] = exp_msgs[p*n+i];
         in_hard_u[i] = exp_hard_u[p*n+i];
         in_hard_v[i] = exp_hard_v[p*n+i];
+        in_taint[i] = exp_msg_taint[p*n+i];
+        in_hard_u_taint[i] = exp_hard_u_taint[p*n+i];
+        in_hard_v_taint[i] = exp_hard_v_taint[p*n+i];
       end
     end
   endtask
@@ -500,8 +551,16 @@ module tb_dec_core_run
   int checked_links = 0;
   int conflict_events = 0;
   int expected_events = 0;
+  int skipped_outputs = 0;  // outputs with a tainted decision
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit msgs_match(input msgs_t got, input msgs_t want, input bit [5:0] taint);
+    for (int e = 0; e < 6; e++) begin
+      if (!taint[e] && got[e] !== want[e]) return 0;
+    end
+    return 1;
+  endfunction
 
   always @(negedge clk) begin
     if (rst_n && !done) begin
@@ -512,7 +571,8 @@ module tb_dec_core_run
             automatic int i = expect_at[key];
             automatic int n = steps.size();
             if (!out_valid) $fatal(1, "seed %0d step %0d: no output at cycle %0d", SEED, i, cycle);
-            if (out_hard_u !== exp_hard_u[(NP-1)*n+i] || out_hard_v !== exp_hard_v[(NP-1)*n+i])
+            if ((!exp_hard_u_taint[(NP-1)*n+i] && out_hard_u !== exp_hard_u[(NP-1)*n+i]) ||
+                (!exp_hard_v_taint[(NP-1)*n+i] && out_hard_v !== exp_hard_v[(NP-1)*n+i]))
               $fatal(
                   1,
                   "seed %0d step %0d cycle %0d: hard u %h v %h, expected u %h v %h",
@@ -533,6 +593,7 @@ module tb_dec_core_run
                   out_bank_conflict,
                   exp_conflict[i]
               );
+            if (exp_hard_u_taint[(NP-1)*n+i] || exp_hard_v_taint[(NP-1)*n+i]) skipped_outputs++;
             checked_steps++;
           end else if (out_valid !== 1'b0) begin
             $fatal(1, "seed %0d: unexpected output at cycle %0d", SEED, cycle);
@@ -552,8 +613,8 @@ module tb_dec_core_run
                   p,
                   cycle
               );
-            if (dut.link[p+1].hard_u !== exp_hard_u[p*n+i] ||
-                dut.link[p+1].hard_v !== exp_hard_v[p*n+i])
+            if ((!exp_hard_u_taint[p*n+i] && dut.link[p+1].hard_u !== exp_hard_u[p*n+i]) ||
+                (!exp_hard_v_taint[p*n+i] && dut.link[p+1].hard_v !== exp_hard_v[p*n+i]))
               $fatal(
                   1,
                   "seed %0d step %0d processor %0d: hard u %h v %h, expected u %h v %h",
@@ -565,7 +626,9 @@ module tb_dec_core_run
                   exp_hard_u[p*n+i],
                   exp_hard_v[p*n+i]
               );
-            if (p < steps[i].ctx.active && dut.link[p+1].msg !== exp_msgs[p*n+i])
+            if (p < steps[i].ctx.active && !msgs_match(
+                    dut.link[p+1].msg, exp_msgs[p*n+i], exp_msg_taint[p*n+i]
+                ))
               $fatal(
                   1,
                   "seed %0d step %0d processor %0d: messages %h, expected %h",
@@ -614,6 +677,7 @@ module tb_dec_core_run
       if (!made) $fatal(1, "seed %0d: no code found for slot %0d", SEED, slot);
     end
     if (CONFLICT) add_conflicts(1);
+    if (WRITE_DROP) add_write_drops(0);
     build_stimulus();
     run_model();
     for (int i = 0; i < steps.size(); i++) begin
@@ -658,10 +722,18 @@ module tb_dec_core_run
           conflict_events,
           expected_events
       );
+    if (WRITE_DROP && (skipped_outputs == 0 || skipped_outputs * 4 > checked_steps * 3))
+      $fatal(
+          1,
+          "seed %0d: %0d of %0d outputs depend on a dropped write, expected some and at most 3/4",
+          SEED,
+          skipped_outputs,
+          checked_steps
+      );
     $display(
-        "run seed %0d lanes %0d num_proc %0d m_max %0d: %0d steps, %0d outputs and %0d links checked, %0d resets, %0d conflict events, results %0d stored %0d bypassed %0d late",
-        SEED, LANES, NP, M_MAX, steps.size(), checked_steps, checked_links, reset_start.size(),
-        conflict_events, stored_results, bypass_results, late_results);
+        "run seed %0d lanes %0d num_proc %0d m_max %0d: %0d steps, %0d outputs (%0d with an unknown decision) and %0d links checked, %0d resets, %0d conflict events, results %0d stored %0d bypassed %0d late",
+        SEED, LANES, NP, M_MAX, steps.size(), checked_steps, skipped_outputs, checked_links,
+        reset_start.size(), conflict_events, stored_results, bypass_results, late_results);
     done = 1;
   end
 

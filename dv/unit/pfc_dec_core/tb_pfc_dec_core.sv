@@ -42,7 +42,7 @@ module tb_pfc_dec_core;
   localparam int unsigned MAX_CYCLES = 200_000;
 
   logic clk = 1'b0;
-  logic [4:0] done;
+  logic [6:0] done;
 
   always #5 clk = ~clk;
 
@@ -97,6 +97,30 @@ module tb_pfc_dec_core;
   ) u_two_hard (
       .clk (clk),
       .done(done[4])
+  );
+
+  // Entry writes dropped by the bank map, alone and with dropped reads
+  // and soft resets.
+  tb_dec_core_run #(
+      .CFG       (CFG_ONE),
+      .SEED      (16),
+      .WRITE_DROP(1'b1),
+      .NUM_STEPS (3000)
+  ) u_one_write_drop (
+      .clk (clk),
+      .done(done[5])
+  );
+
+  tb_dec_core_run #(
+      .CFG       (CFG_TWO),
+      .SEED      (17),
+      .RESET_MODE(1),
+      .CONFLICT  (1'b1),
+      .WRITE_DROP(1'b1),
+      .NUM_STEPS (3000)
+  ) u_two_write_drop (
+      .clk (clk),
+      .done(done[6])
   );
 
   // WATCHDOG

@@ -42,7 +42,7 @@ module tb_pfc_dproc;
   localparam int unsigned MAX_CYCLES = 200_000;
 
   logic clk = 1'b0;
-  logic [5:0] done;
+  logic [6:0] done;
 
   always #5 clk = ~clk;
 
@@ -107,6 +107,16 @@ module tb_pfc_dproc;
   ) u_small_generated (
       .clk (clk),
       .done(done[5])
+  );
+
+  tb_dec_core_run #(
+      .CFG       (CFG_SMALL),
+      .SEED      (27),
+      .WRITE_DROP(1'b1),
+      .NUM_STEPS (4000)
+  ) u_small_write_drop (
+      .clk (clk),
+      .done(done[6])
   );
 
   // WATCHDOG

@@ -1044,7 +1044,11 @@ module tb_pfc_rmrx;
   endtask
 
   initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    // Without +SEED the simulator seed is taken, so a run with
+    // +verilator+seed+N alone still varies the stimulus.
+    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 1;
+    end
     void'($urandom(seed));
     errors = 0;
     tag_next = 16'hfff0;
@@ -1063,6 +1067,10 @@ module tb_pfc_rmrx;
     run_scenario("mixed", 200, 20, 16, 40, 20, 4, 8, 1, 0, 1'b1);
     run_reset_scenario("soft_reset", 1'b0);
     run_reset_scenario("hard_reset", 1'b1);
+
+    // One-step frames back to back, so a terminated frame often binds in the
+    // cycle after the head moved and learns its tail length late.
+    run_scenario("single_steps", 200, 0, 1, 80, 30, 2, 2, 0, 0, 1'b0);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);

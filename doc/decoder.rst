@@ -1,0 +1,212 @@
+Decoder core
+============
+
+The decoder core (``pfc_dec_core``) takes one depunctured step per cycle
+from ``pfc_rmrx`` and returns its hard decisions exactly
+``CORE_LATENCY = L_HEAD + num_proc x (m_max + P_PROC)`` cycles later. It
+never stalls. The core holds a head, the shared controller ``pfc_dctl`` and
+a chain of ``num_proc`` processors ``pfc_dproc``. Each processor runs one
+flooding iteration of offset min-sum on every step, with the messages and
+rules of the specification's "Messages and schedule" section.
+
+The controller reads the table row of each entering step and builds its
+control word once. The word then travels with its step through every
+processor, registered from one processor to the next, as in the shared
+controller of "A 600-Mb/s Encoder and Decoder for Low-Density Parity-Check
+Convolutional Codes", section III-B-2. A processor therefore always uses the
+code of the step it is working on, and a switch between slots needs no
+action inside the core.
+
+Head and controller
+-------------------
+
+``pfc_dctl`` takes three cycles and the head registers the link of
+processor 0 in the fourth, so L_HEAD is 4.
+
+==========  ==========================================================
+Cycle       Work
+==========  ==========================================================
+0           table read port 3 addressed by the step's slot and phase
+1           row arrives, pre-store addresses, bank conflict check, edge
+            targets, masks and window counts compared
+2           access enables, store and bypass flags combined
+3           control word leaves the controller, CNT_BANK_CONFLICT pulse
+4           processor 0 input link, all three messages of a bit set to
+            its channel LLR
+==========  ==========================================================
+
+The controller counts entered steps modulo m_max. This step index (``seq``)
+addresses every store that the specification addresses by step, and a gap
+between steps cannot shift a message onto the wrong bit. The index of the
+bit that edge e of check s reaches is ``seq(s) - delay(e)``.
+
+Whether a result can still reach its bit depends on the slot difference
+d = slot(check) - slot(bit). We keep a one-bit history of the last m_max
+cycles (bit k set when a step entered k+1 cycles ago) and two counters of
+set bits, over the last m_max and the last m_max - 3 cycles. An edge with
+delay e reaches its bit when e is at most the first count, and it can go
+through the post store when e is at most the second. No slot comparison is
+needed per edge.
+
+================================  =========================================
+Slot difference d                 Result of an unmasked, issued edge
+================================  =========================================
+d <= m_max - 3                    written into the post store
+m_max - 3 < d <= m_max            taken by the VNU bypass
+d > m_max                         not delivered, the bit counts 0
+================================  =========================================
+
+Processor pipeline
+------------------
+
+Cycles count from the processor's input link. A step's check runs on the
+entry side in cycles 1 to 5. The bit of the same step reaches the VNU in
+cycle m_max + 5 and the next processor one cycle later, so P_PROC is 6.
+
+==============  ===========================================================
+Cycle           Work
+==============  ===========================================================
+0               input link (control word, lambda, decisions, six messages)
+1               eight pre-store accesses, DM store write and read, line
+                write
+2               bank data select, mask substitution, CNU input register
+3               CNU stage 1: signs, two smallest magnitudes
+4               CNU stage 2: offset and sign per edge
+5               results to the D0 line, the post store or the bypass
+m_max + 3       post-store directory lookup and read of the leaving bit
+m_max + 4       post-store data, bypass match
+m_max + 5       VNU, outgoing messages and decision
+m_max + 6       output link
+==============  ===========================================================
+
+The VNU forms each outgoing message directly as sat(lambda + c_j + c_k),
+and the posterior beside it gives the decision, so no message waits for the
+posterior. A CNU input of -128 can only come from a word that was never
+written (see bank conflicts below), and the CNU reads it as -127.
+
+Memories
+--------
+
+All RAMs sit behind ``pfc_bank``, ``pfc_ram_sp`` or ``pfc_ram_1r1w``. The
+word of every message store is LANES x 8 bits.
+
+============  ==================  =============  ===========  ======================
+Store         Wrapper             Banks          Depth        Address
+============  ==================  =============  ===========  ======================
+pre store     pfc_bank, 8 ports   n_pre_banks    m_max        base + ((n - q) mod W)
+                                                              from the bank map
+DM store      pfc_ram_1r1w        1              m_max        write at seq, read at
+                                                              seq - M
+post store    pfc_bank, 2 ports   3 per class    m_max / 2    seq mod (m_max / 2),
+                                                              bank from directory
+D0 line       pfc_dline           1              m_max - 1    ring, delay m_max
+line          pfc_dline           1              m_max        ring, delay m_max + 1
+============  ==================  =============  ===========  ======================
+
+The lines are rings in ``pfc_ram_1r1w`` whose word is read and overwritten
+in the same cycle, which makes the delay one more than the depth. The line
+carries the control word, both lambdas and the incoming decisions from cycle
+1 to the exit side. The post store has five classes (DM, DA, U1,
+U2 and U3), each with its own directory of m_max entries in flops. An entry
+holds a valid bit and the bank of one step index. D0 variable-to-check
+messages need no store, because check t takes them from its own input link.
+
+When M equals m_max the DM read and write of a step meet on one word. The
+1R1W RAM returns the old word, which is the one the check needs.
+
+Post store steering
+-------------------
+
+A write goes to the lowest bank that is neither read in that cycle nor
+holding the live message of the other step index at the same address. Two
+banks can be excluded at most, so three banks per class always leave one
+free. The argument for K = 3 with A = m_max / 2 words, gaps allowed, is:
+
+- Step indices w and w + A share a word address and a directory entry pair
+  (the top index bit differs). Bit w receives results from slot(w) + 6
+  until slot(w) + m_max + 2 and is read at slot(w) + m_max + 3.
+- Bit w - 2A has the same index as w. Because slot(w) - slot(w - 2A) is at
+  least m_max, it is read by slot(w) + 3, three cycles before the first
+  possible write of w. The directory entry is therefore free when w needs
+  it.
+- Bit w - A is read by slot(w) + A + 3 and the first write of w + A comes
+  at slot(w) + A + 6 or later. So at most one other bit at w's address is
+  live during any write of w.
+- Each class takes at most one write and one read per cycle.
+
+A bit whose directory entry is invalid when it leaves (no check result was
+stored) gets 0 on that edge, unless the bypass delivers a result.
+
+Bank conflicts
+--------------
+
+The table generator colours the bank map so that the eight pre-store
+accesses of a step use eight banks, but the hardware must stay correct for
+any table. The controller compares the eight banks of each step and drops
+access k when an access j < k of the same step names the same bank, whatever
+the masks. It raises ``conflict`` in the control word, which reaches
+``out_bank_conflict`` with the step, and pulses CNT_BANK_CONFLICT once per
+step.
+
+- A dropped read makes that CNU input 0 and the edge's result undelivered.
+  A masked edge issues no read, and the mask rule applies to it instead.
+- A dropped write leaves its word unwritten. The check that later reads the
+  word takes whatever the word holds: the message of an earlier bit that
+  used the word, in this code or another, or the power-up contents. The
+  result is delivered under the usual rules. The decisions of the bits of
+  that check, and through later processors those of their neighbours in
+  the same chain, are therefore not defined. Steps whose checks never read
+  such a word decode exactly as the specification says.
+
+Inactive processors
+-------------------
+
+A processor whose index is not below the step's ``active`` count issues no
+store access and runs no check for that step. At the exit it uses 0 for all
+check-to-variable messages and forwards the decisions it received, so the
+last active processor's decisions reach the output with the same delay.
+Its outgoing messages are sat(lambda), which no later processor reads,
+because ``active`` is constant over a chain.
+
+Reset
+-----
+
+``rst_n`` and ``srst`` clear all control. Every valid bit of the pipeline is
+a reset flop, the directories and the controller's history are cleared, and
+both lines stay gated by a fill counter until one full delay has passed
+after the reset. No RAM is cleared. The first step after a reset starts a
+fresh chain, so its masks keep every check away from words written before
+the reset.
+
+Formal proof
+------------
+
+The requirement of no two accesses to one bank in a cycle is an assertion in
+``pfc_bank``. It is concurrent SVA in simulation and a one-expression
+immediate assertion under ``FORMAL``. ``dv/formal/pfc_formal_banks.sv``
+wraps the whole core with the step, the table row and the code parameters
+as free inputs in every cycle, so the proof covers any table contents. The
+build is lanes 1, m_max 16, t_max 8 and n_pre_banks 12.
+
+The runs are ``sby -f --prefix build/formal/pfc_banks dv/formal/pfc_banks.sby``
+with the task name, and each exits non-zero unless its check passes.
+
+==========  ========  ============  ==================================  ===========
+Task        num_proc  Engine        Properties                          Result
+==========  ========  ============  ==================================  ===========
+prove       1         abc pdr       27 bank assertions (12 pre store,   proved,
+                                    15 post store), 6 CNU range,        unbounded
+                                    2 line fill
+bmc_two     2         smtbmc yices  the same for both processors        no failure
+                                                                        to depth 40
+==========  ========  ============  ==================================  ===========
+
+We checked that the proof is not vacuous with two faults. Without the drop
+rule in ``pfc_dctl``, and with post-store steering that ignores the bank
+being read, the prove task fails with a counterexample.
+
+A processor after the first takes its control word from the line of the
+one before, so its pre-store requests depend on RAM contents. The
+unbounded proof does not reach that far. The bounded task covers the first
+12 cycles in which processor 1 can access its pre store, and the concurrent
+form of the assertion runs on every bank in every simulation.
