@@ -4,6 +4,9 @@ import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import numpy as np  # noqa: E402
+
+import check_galois  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTALL": 4, "CODED": 5, "LLR": 6, "DEC": 7, "DSTALL": 8,
@@ -75,6 +78,8 @@ class Checker:
         self.latency_checked_dec = 0
         self.clean_checked = 0
         self.sent = {}  # tag -> information bits of every coded frame with that tag, by step
+        self.traced = {}  # record -> {step: [u, v]} as taken from coded out
+        self.syndrome_checked = 0
         self.stats = {}
 
     def fail(self, cycle, what, expected, got):
@@ -262,6 +267,8 @@ class Checker:
                 self.fail(cycle, f"coded half {h} (frame tag {desc.tag:04x} step {half.step})",
                           "data %x sof %d eof %d mrk %d tag %x" % want, "data %x sof %d eof %d mrk %d tag %x" % got)
             self.enc.half_taken(cycle, half)
+            halves = self.traced.setdefault(id(half.record), (half.record, {}))[1].setdefault(half.step, [])
+            halves.append(data)
             if half.first:
                 if half.step == 0:
                     self.sent.setdefault(half.record.desc.tag, []).append({})
@@ -398,6 +405,26 @@ class Checker:
                 if late is not None and cycle > late + 8:
                     self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
 
+    def check_syndromes(self):
+        """Zero syndrome of every complete rate-1/2 chain on coded out, by galois."""
+        chain = []
+        for record, halves in self.traced.values():
+            if record.desc.fresh:
+                chain = []
+            chain.append((record, halves))
+            if not record.desc.term:
+                continue
+            usable = all(r.desc.rate == 0 and not r.status & pm.ST_ABORTED for r, _ in chain) and chain[0][0].desc.fresh
+            steps = [h.get(step, []) for _, h in chain for step in range(len(h))]
+            if usable and steps and all(len(step) == 2 for step in steps):
+                u, v = frame_bits(dict(enumerate(steps)), len(steps), self.cfg.lanes)
+                bad = check_galois.check_frame(record.desc.code, u, v, terminated=True)
+                self.syndrome_checked += 1
+                if bad:
+                    self.fail(0, f"parity checks of the chain ending with tag {record.desc.tag:04x} (galois)",
+                              "zero syndrome", f"{len(bad)} unsatisfied, first (check, lane) {bad[0]}")
+            chain = []
+
     def run(self):
         handlers = {
             "AXW": lambda c, f: self.on_axw(c, *f[:3]),
@@ -436,12 +463,23 @@ class Checker:
             self.fail(last_cycle, f"coded stream ended before frame tag {half.record.desc.tag:04x} step {half.step}",
                       f"{len(self.enc.halves)} more halves", "end of trace")
         self.throughput()
+        self.check_syndromes()
         self.dec.finish(self)
         self.check_decoded()
         for cycle, what, check in sorted(self.deferred, key=lambda item: item[0]):
             ok, expected, got = check()
             if not ok:
                 self.fail(cycle, what, expected, got)
+
+
+def frame_bits(halves, steps, lanes):
+    u = np.zeros((steps, lanes), dtype=np.uint8)
+    v = np.zeros((steps, lanes), dtype=np.uint8)
+    for step in range(steps):
+        info, code = halves[step]
+        u[step] = [(info >> lane) & 1 for lane in range(lanes)]
+        v[step] = [(code >> lane) & 1 for lane in range(lanes)]
+    return u, v
 
 
 def main():
@@ -459,7 +497,8 @@ def main():
         return 1
     print(f"PASS {checker.name}: {checker.coded_beats} coded beats, {checker.latency_checked} encoder latencies, "
           f"{checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies"
-          + (f", {checker.clean_checked} clean frames" if checker.clean_checked else ""))
+          + (f", {checker.clean_checked} clean frames" if checker.clean_checked else "")
+          + f", {checker.syndrome_checked} chains with zero syndrome")
     return 0
 
 

@@ -872,6 +872,7 @@ class DecStep:
     llr_v: np.ndarray = None
     arrival: int = None
     slot: int = None  # None while incomplete, -1 when discarded
+    hold: int = None  # slot of a frame with no complete step, for the buffer rule
     segment: object = None
     hard_u: np.ndarray = None
     hard_v: np.ndarray = None
@@ -879,6 +880,14 @@ class DecStep:
     @property
     def data(self):
         return self.index < self.frame.desc.length
+
+    def holds(self, cycle):
+        """The step keeps its beats in the LLR buffer in `cycle`."""
+        if self.slot is None:
+            return True
+        if self.slot < 0:
+            return self.hold is not None and self.hold >= cycle
+        return self.slot >= cycle
 
 
 @dataclass(eq=False)
@@ -898,11 +907,17 @@ class DecFrame:
     phase: int        # phase of the first step
     expected: int     # information and tail steps
     epoch: int
+    floor: int = None        # earliest slot of the first step, after lost comparisons
     steps: list = field(default_factory=list)
     pending: DecStep = None
     end_cycle: int = None
     short: bool = False
     overflow: bool = False
+    err_last: bool = False   # the last data beat carries TLAST and err
+    close_slot: int = None   # slot of a late close notice
+    close_rides: bool = False     # the notice rides on the next frame's first step
+    close_absorbed: bool = False  # the riding notice meets the last data step at the output
+    empty_slot: int = None   # slot taken by a frame with no complete step
 
 
 class DecoderPath:
@@ -935,7 +950,10 @@ class DecoderPath:
         self.state = "drop"    # drop: wait for sof, nodesc: count and wait for sof, excess: wait for eof
         self.chain = None
         self.last_slot = None
-        self.held = []
+        self.held = []         # (cycle, steps) of every beat that may be held, oldest first
+        self.close = None      # frame whose late close notice waits for its slot
+        self.desc_slot = None  # last slot in which the head interface took a descriptor
+        self.floor = None      # earliest slot of the next frame's first step, after its comparisons
         self.last_bind = -100
         self.last_taken = 0    # descriptors the last frame start took off the queue
         self.taken = []        # (record, cycle, frame) of every descriptor taken off the queue
@@ -957,16 +975,18 @@ class DecoderPath:
         return EncoderPath.open_chain(self, cycle)
 
     def _taken_late(self, cycle, frame):
-        """Last cycle in which a descriptor taken at `cycle` may still count as queued."""
-        margin = D_RX + 4
+        """Last cycle in which a descriptor taken at `cycle` may still count as queued.
+
+        A bound descriptor leaves the count at most D_RX cycles after the slot of its frame's first
+        step, and a lost one at most D_RX cycles after its comparison slot. The extra cycle covers a
+        read that samples the count at the edge of the update.
+        """
+        margin = D_RX + 1
         if frame is None:
             return cycle + margin
         if frame.steps:
-            slot = frame.steps[0].slot
-            if slot is None:
-                return float("inf")
-            return (cycle if slot < 0 else max(cycle, slot)) + margin
-        return float("inf") if frame.end_cycle is None else max(cycle, frame.end_cycle) + margin
+            return max(cycle, frame.steps[0].slot) + margin
+        return float("inf") if frame.empty_slot is None else max(cycle, frame.empty_slot) + margin
 
     def lagging(self, cycle):
         """Descriptors already taken that the queue count may still show."""
@@ -1023,10 +1043,38 @@ class DecoderPath:
             self.chain["segment"] = None
             self.chain["broken"] = True
 
+    # slots
+    def _next_slot(self, ready, floor=None):
+        slot = ready if self.last_slot is None else max(ready, self.last_slot + 1)
+        return slot if floor is None else max(slot, floor)
+
+    def _settle_close(self, ready=None):
+        """Place a waiting close notice; returns its slot when a first step ready in it carries it."""
+        frame = self.close
+        if frame is None:
+            return None
+        self.close = None
+        self.last_slot = frame.close_slot
+        if ready is not None and ready <= frame.close_slot:
+            # A riding notice acts one write cycle ahead of its carrier, which is
+            # the write cycle of a last data step in the slot just before.
+            frame.close_rides = True
+            last = frame.steps[-1] if frame.steps else None
+            if last is not None and last.data and last.slot == frame.close_slot - 1:
+                frame.err_last = True
+                frame.close_absorbed = True
+            return frame.close_slot
+        return None
+
+    def _first_slot(self, ready, frame):
+        """Slot of a frame's first step (or of a frame with no complete step), where it binds."""
+        carried = self._settle_close(max(ready, frame.floor if frame.floor is not None else ready))
+        slot = carried if carried is not None else self._next_slot(ready, frame.floor)
+        self.desc_slot = slot
+        return slot
+
     # binding
     def _bind(self, cycle, tag):
-        # The specification gives no cycle at which a taken descriptor leaves the queued count, so
-        # the count may lag until the bound frame's first step enters the head.
         compares = 0
         lost = []
         while self.queue:
@@ -1037,9 +1085,10 @@ class DecoderPath:
                 self.last_bind = cycle + compares
                 self.last_taken = compares + 1
                 phase, expected = self._advance(head.desc)
-                self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts))
+                self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts), self.floor)
+                self.floor = None
                 self.frames.append(self.frame)
-                self.taken.extend((record, cycle, self.frame) for record in lost + [head])
+                self.taken.append((head, cycle, self.frame))
                 self.state = "frame"
                 return
             if distance >= 0x8000:
@@ -1049,33 +1098,56 @@ class DecoderPath:
             compares += 1
             self._advance(head.desc)
             self._break()
+
+            # one comparison per slot, the first no earlier than the slot before the beat
+            slot = cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot + 1)
+            self.desc_slot = slot
+            self.floor = slot + 1
             head.status = ST_LOST | (head.status & ST_TERMINATED)
-            head.done_cycle = cycle + compares
-            self.last_bind = cycle + compares
+            head.done_cycle = slot
+            head.done_late = slot + D_RX + 4
+            self.last_bind = max(cycle, slot)
             self.last_taken = compares
-            self.event(cycle + compares, CNT_DEC_LOST)
-            self.event(cycle + compares, CNT_DEC_FRAMES)
-        self.taken.extend((record, cycle + compares, None) for record in lost)
+            self.taken.append((head, slot, None))
+            self.event(slot, CNT_DEC_LOST)
+            self.event(slot, CNT_DEC_FRAMES)
+        self.floor = None
         self.state = "nodesc"
 
     def _end_frame(self, cycle, short):
+        """End the bound frame; `cycle` is when the beat that reveals the end (or a dropped beat) came."""
         frame = self.frame
-        if frame.pending is not None:
-            frame.pending.slot = -1
+        pending = frame.pending
+        if pending is not None:
+            pending.slot = -1
             frame.pending = None
         frame.end_cycle = cycle
         record = frame.record
         record.steps = len(frame.steps)
+        latency = D_RX + self.cfg.dec_latency
         if short or len(frame.steps) < frame.expected:
             frame.short = True
             record.status |= ST_SHORT
             self._break()
-        if frame.steps:
-            record.done_cycle = frame.steps[-1].slot + D_RX + self.cfg.dec_latency
-        else:
-            # A frame with no complete step has nothing to wait for; its record may leave at once.
+        if not frame.steps:
+            # A frame with no complete step takes a slot as if the ending beat completed a step.
+            self._settle_close()
+            frame.empty_slot = self._next_slot(cycle, frame.floor)
+            self.desc_slot = self.last_slot = frame.empty_slot
+            if pending is not None:
+                pending.hold = frame.empty_slot
             record.done_cycle = cycle
-            record.done_late = cycle + D_RX + self.cfg.dec_latency + 8
+            record.done_late = frame.empty_slot + latency + 8
+        elif frame.short and cycle > frame.steps[-1].slot:
+            # The end comes after the last step has passed, so a close notice follows it.
+            self._settle_close()
+            frame.close_slot = self._next_slot(cycle)
+            self.close = frame
+            record.done_cycle = frame.close_slot + latency
+            record.done_late = record.done_cycle + 8
+        else:
+            frame.err_last = frame.short and frame.steps[-1].data
+            record.done_cycle = frame.steps[-1].slot + latency
         self.frame = None
         self.state = "drop"
 
@@ -1083,7 +1155,7 @@ class DecoderPath:
         frame = self.frame
         chain = self.chain
         step.arrival = cycle
-        step.slot = cycle if self.last_slot is None else max(cycle, self.last_slot + 1)
+        step.slot = self._first_slot(cycle, frame) if step.index == 0 else self._next_slot(cycle)
         self.last_slot = step.slot
         segment = chain["segment"]
         if segment is None:
@@ -1128,8 +1200,9 @@ class DecoderPath:
 
     # LLR beats
     def _held(self, cycle):
-        self.held = [(c, steps) for c, steps in self.held
-                     if any(step.slot is None or step.slot >= cycle for step in steps)]
+        """Beats held in `cycle`: every beat from the first one that still holds a step."""
+        while self.held and not any(step.holds(cycle) for step in self.held[0][1]):
+            self.held.pop(0)
         return sum(1 for c, _ in self.held if c < cycle)
 
     def llr(self, cycle, tdata, tuser, tlast):
@@ -1148,8 +1221,10 @@ class DecoderPath:
         values = unpack_llrs(tdata, count * lanes)
         carried = []
         dropped = False
+        starts = False
         for h in range(count):
             if user["sof"][h]:
+                starts = True
                 if self.frame is not None:
                     self._end_frame(cycle, True)
                 self._bind(cycle, user["tag"][h])
@@ -1164,7 +1239,9 @@ class DecoderPath:
                 self.state = "drop"
         if dropped:
             self.event(cycle, CNT_NO_DESC)
-        if carried:
+
+        # beats with no step and no frame start are discarded, never held
+        if carried or starts:
             self.held.append((cycle, carried))
 
     def decoded(self, cycle, tdata, tuser, tlast):
@@ -1206,7 +1283,7 @@ class DecoderPath:
 
     # output FIFO
     def expected_beats(self, dstall):
-        """Decoded beats in order: (cycle, tdata, tuser, tlast, earliest cycle, step or frame, closing)."""
+        """Decoded beats in order: (cycle, tdata, tuser, tlast, first offer, step or frame, closing, epoch)."""
         cfg = self.cfg
         depth = cfg.out_fifo_depth
         latency = D_RX + cfg.dec_latency
@@ -1216,13 +1293,13 @@ class DecoderPath:
 
         def take_cycle(write):
             cycle = max(write + D_OUT, state["last_take"] + 1)
-            earliest = cycle
+            offered = cycle
             while cycle in dstall:
                 cycle += 1
             state["last_take"] = cycle
             state["last_write"] = write
             state["taken"].append(cycle)
-            return earliest, cycle
+            return offered, cycle
 
         def held(cycle):
             state["taken"] = [b for b in state["taken"] if b >= cycle]
@@ -1235,50 +1312,65 @@ class DecoderPath:
             return cycle
 
         def close(cycle, frame):
-            earliest, out = take_cycle(cycle)
+            offered, out = take_cycle(cycle)
             user = 1 << 2 | frame.desc.tag << 15
-            beats.append((out, 0, user, 1, earliest, frame, True, frame.epoch))
+            beats.append((out, 0, user, 1, offered, frame, True, frame.epoch))
             frame.close_write = cycle
+            frame.open = False
 
-        closes = []
+        def flush(limit):
+            while closes:
+                cycle = closing_cycle(closes[0][1])
+                if limit is not None and cycle > limit:
+                    break
+                close(cycle, closes.pop(0)[0])
+
         for frame in self.frames:
             frame.overflow = False
             frame.close_write = None
-        writes = [step for frame in self.frames for step in frame.steps if step.data]
+            frame.open = False  # data beats written and no TLAST yet
+
+        # data steps and late close notices in write order; a notice goes ahead of a step it rides on
+        items = []
+        for frame in self.frames:
+            items += [(step.slot + latency, 1, step, frame) for step in frame.steps if step.data]
+            if frame.close_slot is not None and not frame.close_absorbed:
+                items.append((frame.close_slot + latency - int(frame.close_rides), 0, None, frame))
+        items.sort(key=lambda item: item[:2])
+
+        closes = []
         epoch = None
-        for step in writes + [None]:
-            write = None if step is None else step.slot + latency
-            if step is not None and step.frame.epoch != epoch:
-                while closes:
-                    close(closing_cycle(closes[0][1]), closes.pop(0)[0])
+        for write, _, step, frame in items:
+            if frame.epoch != epoch:
+                flush(None)
                 state["taken"] = []
                 state["last_take"] = -10
-                epoch = step.frame.epoch
-            while closes:
-                cycle = closing_cycle(closes[0][1])
-                if write is not None and cycle > write:
-                    break
-                close(cycle, closes.pop(0)[0])
+                epoch = frame.epoch
+            flush(write)
+
+            # a late end closes the frame with a closing beat when its output is still open
             if step is None:
-                break
-            frame = step.frame
+                if frame.open and not frame.overflow:
+                    closes.append((frame, write))
+                    flush(write)
+                continue
+
             if frame.overflow:
                 continue
             if held(write) >= depth - 1:
                 frame.overflow = True
-                closes.append((frame, write))
-                while closes:
-                    cycle = closing_cycle(closes[0][1])
-                    if cycle > write:
-                        break
-                    close(cycle, closes.pop(0)[0])
+                if frame.open:
+                    closes.append((frame, write))
+                    flush(write)
                 continue
-            earliest, out = take_cycle(write)
-            last = step.index == frame.desc.length - 1 or (frame.short and step is frame.last_data)
-            err = int(frame.short and last)
-            wait = min(WAIT_MAX, out - step.arrival - port)
+            offered, out = take_cycle(write)
+            err = int(frame.err_last and step is frame.last_data)
+            last = int(step.index == frame.desc.length - 1 or err)
+            wait = min(WAIT_MAX, offered - step.arrival - port)
             user = step.marker | int(step.index == 0) << 1 | err << 2 | wait << 3 | frame.desc.tag << 15
-            beats.append((out, pack_bits(step.hard_u), user, int(last), earliest, step, False, frame.epoch))
+            beats.append((out, pack_bits(step.hard_u), user, last, offered, step, False, frame.epoch))
+            frame.open = not last
+        flush(None)
 
         # resets flush the FIFO and the pipeline
         kept = []
@@ -1308,8 +1400,9 @@ class DecoderPath:
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
                 record.status |= ST_OFIFO
-                if frame.close_write is not None:
-                    record.done_late = max(record.done_cycle, frame.close_write) + 2
+            if frame.close_write is not None:
+                late = record.done_late if record.done_late is not None else record.done_cycle
+                record.done_late = max(late, frame.close_write + 2)
             done = record.done_cycle
             checker.regs.event_at(done, CNT_DEC_FRAMES)
             for bit, counter in ((ST_SHORT, CNT_DEC_SHORT), (ST_LONG, CNT_DEC_LONG), (ST_OFIFO, CNT_OFIFO_OVF)):
