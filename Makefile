@@ -82,7 +82,7 @@ py-tests:
 	@$(PYTHON) dv/model/accuracy.py --quick
 
 # TOP-LEVEL TESTS
-TOP_NEEDS ?= enc
+TOP_NEEDS ?= enc,dec
 top-tests:
 	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) \
 	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
