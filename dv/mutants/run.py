@@ -75,7 +75,8 @@ def main():
         elif status != "killed":
             bad += 1
         print(f"mutant {ident}: {status}{note}")
-    print(f"mutants: {killed} passed, {len(results) - killed} failed")
+    print(f"mutants: {killed} killed, {len(results) - killed - bad} proved equivalent or waived, {bad} open")
+    print(f"mutants: {len(results) - bad} passed, {bad} failed")
     sys.exit(1 if bad else 0)
 
 
