@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests formal formal-deep mutants clean
+.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests formal formal-deep synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -101,6 +101,15 @@ formal-deep:
 	@mkdir -p $(BUILD)/formal
 	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby bmc_two > $(BUILD)/formal/bmc_two.log 2>&1 \
 	  && echo "formal: pfc_banks bmc_two passed" || { tail -20 $(BUILD)/formal/bmc_two.log; echo "formal: pfc_banks bmc_two failed"; exit 1; }
+
+# SYNTHESIS (outside CI)
+# The code-table and output-FIFO flop arrays exceed the flow's memory guard,
+# so the guard is raised here until they move behind the RAM wrappers.
+synth:
+	@syn/synth.sh pfc_top SYNTH_MEMORY_MAX_BITS=32768
+
+synth-layout:
+	@syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768
 
 # MUTANTS
 mutants:

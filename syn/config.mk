@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= pfc_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+PFC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# SOURCES
+# The unit wrappers are read with every top but elaborate only when named.
+export VERILOG_FILES = $(addprefix $(PFC_ROOT)/,$(shell cat $(PFC_ROOT)/rtl/pfc.f)) \
+                       $(sort $(wildcard $(PFC_ROOT)/syn/units/*.sv))
+export VERILOG_DEFINES = -D PFC_ASAP7_MACROS
+export SDC_FILE = $(PFC_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# Every shape that pfc_ram_sp and pfc_ram_1r1w can pick is listed.
+PFC_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PFC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PFC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
+export MACRO_PLACE_HALO = 2 2

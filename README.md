@@ -78,6 +78,16 @@ and runs the test command.
 | Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors) | `python3 dv/model/accuracy.py` (full run); `make test` runs `--quick` |
 | One access per pre-store bank per cycle | assertion and proof at small size | unbounded proof for one processor, bounded to depth 40 for two (lanes 1, m_max 16) | `make formal`, `make formal-deep` |
 | Top-level tests | all pass | 40 of 40 (8 register and table tests, 32 scenarios at four builds) | `make test` |
+| Decoder processor at 333 MHz, ASAP7 slow corner | no negative slack | +1,625 ps worst slack after synthesis (156,734 cells, ideal clock, no parasitics) | `syn/synth.sh pfc_syn_dproc` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | -139 ps after synthesis (387,383 cells) | `make synth-layout` |
+
+Synthesis figures are post-synthesis only, with an ideal clock and no wire
+parasitics; `doc/synthesis.rst` has every unit. The full default build
+(`make synth`) has not finished a run yet, and place and route has not been
+run. Place and route is meant for the layout build (4 lanes, 2 processors,
+m_max 32) from the same configuration and constraints, but at 387,383 cells
+that build is far past the size one layout run takes, so it needs a smaller
+configuration or a unit-by-unit split.
 
 Builds under test: lanes 32, 4 and 1; processors 12, 2 and 1 at the top
 level and 1 to 3 in the decoder unit tests; m_max 128, 64, 32 and 16.
@@ -90,10 +100,15 @@ These are open today. Each stays listed until it is fixed.
   late in some cases. `tb_pfc_rmrx` fails on seeds 2 to 11 for this reason
   (listed in `dv/tests/known_issues.txt`, run by `make test` without
   failing it).
-- The decision logic of `pfc_rmrx` has a path of about 125 logic levels
-  (generic gates) from the descriptor head to the unpack window, which
-  cannot meet 333 MHz. A pre-decode stage is planned, which will make D_RX
-  6.
+- The layout build misses 333 MHz by 139 ps after synthesis. The failing
+  path runs unregistered from the decoder descriptor queue head through the
+  tag comparisons of `pfc_rmrx` into the DEC_LOST counter and the
+  completion queue. A generic-gate count also shows about 125 logic levels
+  from the descriptor head to the unpack window in `pfc_rmrx`. A pre-decode
+  stage is planned, which will make D_RX 6.
+- The code-table arrays of `pfc_tbl` and the output FIFO of `pfc_dout` are
+  flop arrays above 4,096 bits, so synthesis needs the memory guard raised
+  (`SYNTH_MEMORY_MAX_BITS=32768` in the synth targets).
 - The coded-out TREADY reaches the encoder's table address and state enable
   combinationally through `pfc_rmtx` and `pfc_enc`. This path has not been
   timed.
@@ -116,7 +131,8 @@ These are open today. Each stays listed until it is fixed.
   counters, Gaussian noise generator and loopback) is not built, so the
   noise-generator figures are not measured, and two of the thirty mutant
   rows are still to be drawn for it.
-- Coverage, the gate-level reset check and place and route are not run yet.
+- Coverage, the gate-level reset check, synthesis of the full default
+  build and place and route are not run yet.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
   instance, so units declare their struct type parameters with defaults from
   `pfc_pkg::pfc_types#(CFG)` and instances pass only `CFG`.
