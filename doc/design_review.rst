@@ -80,14 +80,14 @@ First review
        processor needs P_PROC = 13, which breaks the 1,700-cycle budget.
      - critical
      - Two-stage check node, mandatory CN-to-VN bypass, P_PROC at most 9.
-     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); make synth: see the synthesis note
+     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); timing: syn/synth.sh pfc_syn_dproc gives +1,625 ps at the slow corner after synthesis, and the full design has not been timed yet
    * - DR-10
      - Forming the posterior first and then subtracting each message is
        too slow.
      - minor
      - Each outgoing message is formed directly from lambda and the other
        two messages.
-     - see the synthesis note
+     - syn/synth.sh pfc_syn_dproc (worst path in the first check-node stage, the VNU passes)
    * - DR-11
      - The head and tail budget was 48 cycles, the arithmetic gives 56.
      - minor
