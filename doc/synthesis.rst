@@ -29,11 +29,11 @@ fakeram7 or fakeregfile macros, whose LEF and Liberty files are listed in
 the configuration. Setup is checked with the WC (SS, 0.63 V, 100 C)
 libraries, and hold with BC.
 
-We run a build with:
+``make synth`` and ``make synth-layout`` build the two tops, and a unit is
+built by naming it:
 
 .. code-block:: sh
 
-   syn/synth.sh pfc_top_layout
    syn/synth.sh pfc_syn_dproc
 
 Results go to ``build/syn``. The cell count is in
@@ -117,6 +117,13 @@ register-to-register column excludes the port paths of a unit top.
      - 1532.5
      - 2526.1
      - ``syn/synth.sh pfc_rmtx``
+   * - ``pfc_tbl``
+     - default
+     - 688,061
+     - 75,683
+     - 1007.5
+     - 2525.9
+     - ``syn/synth.sh pfc_tbl SYNTH_MEMORY_MAX_BITS=32768``
    * - ``pfc_top_layout``
      - layout (4 lanes, 2 processors, m_max 32)
      - 387,383
@@ -139,6 +146,10 @@ put about 122,000 cells in ``pfc_tbl`` and 67,000 in each pre store. At
 block is placed whole, so place and route needs a smaller configuration or
 a unit-by-unit split.
 
+At the default size ``pfc_tbl`` is larger than a processor. It holds 49,157
+flops, and each of its five read ports selects a whole table row from 128
+slot and phase pairs.
+
 Known issues
 ------------
 
@@ -146,8 +157,9 @@ Known issues
   ``pfc_top_layout``. The code-table arrays ``bankmap_q`` and ``tmask_q`` in
   ``pfc_tbl`` (2 x 11,264 and 2 x 8,192 bits at the default size) and the
   output FIFO of ``pfc_dout`` (64 x 96 bits) are flop arrays above 4,096
-  bits. The two tops were synthesized with ``SYNTH_MEMORY_MAX_BITS=32768``
-  on the command line, and that override is not in the configuration.
+  bits. The ``synth`` and ``synth-layout`` make targets raise the guard with
+  ``SYNTH_MEMORY_MAX_BITS=32768`` until these arrays move behind the RAM
+  wrappers, and the configuration keeps the flow default.
 - ``pfc_top_layout`` fails setup by 139 ps on one path family. It starts at
   ``head_index`` of the decoder descriptor queue, passes the head
   descriptor mux and the tag comparisons that raise ``dec_head_lost`` in
@@ -162,4 +174,7 @@ Not run
 -------
 
 - Placement, routing and timing with parasitics, for any top.
-- Timing of the full ``pfc_top``.
+- Synthesis and timing of the full ``pfc_top``. A flat run had not finished
+  technology mapping after 75 minutes, with about 12 GB in use. From the
+  units above it will hold about 2.7 million cells, most of them in the
+  twelve processors and ``pfc_tbl``.
