@@ -83,8 +83,8 @@ and runs the test command.
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every unit. The full default build
-(`make synth`) has not finished a run yet, and place and route has not been
-run. Place and route is meant for the layout build (4 lanes, 2 processors,
+(`make synth`) was stopped after about 75 minutes in technology mapping,
+so it has no figure yet, and place and route has not been run. Place and route is meant for the layout build (4 lanes, 2 processors,
 m_max 32) from the same configuration and constraints, but at 387,383 cells
 that build is far past the size one layout run takes, so it needs a smaller
 configuration or a unit-by-unit split.
@@ -108,7 +108,10 @@ These are open today. Each stays listed until it is fixed.
   stage is planned, which will make D_RX 6.
 - The code-table arrays of `pfc_tbl` and the output FIFO of `pfc_dout` are
   flop arrays above 4,096 bits, so synthesis needs the memory guard raised
-  (`SYNTH_MEMORY_MAX_BITS=32768` in the synth targets).
+  (`SYNTH_MEMORY_MAX_BITS=32768` in the synth targets). `pfc_tbl` is also
+  larger than a decoder processor (688,061 cells after synthesis), because
+  each of its five read ports selects a whole row from every slot and
+  phase. Per-reader RAM copies are the planned fix.
 - The coded-out TREADY reaches the encoder's table address and state enable
   combinationally through `pfc_rmtx` and `pfc_enc`. This path has not been
   timed.
