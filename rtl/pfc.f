@@ -27,6 +27,8 @@ rtl/pfc_dout.sv
 rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
+rtl/pfc_tbl_host.sv
+rtl/pfc_tbl_copy.sv
 rtl/pfc_tbl.sv
 rtl/pfc_regs.sv
 rtl/pfc_top.sv

@@ -269,6 +269,9 @@ module pfc_regs #(
   logic [LEN_W-1:0] desc_len_q[2];
   logic tbl_slot_q;
   logic [15:0] tbl_index_q;
+  logic tbl_slot_next;
+  logic [15:0] tbl_index_next;
+  logic [15:0] tbl_index_step;
 
   // WRITE DECODE
   axi_addr_t write_addr;
@@ -405,8 +408,8 @@ module pfc_regs #(
   assign tbl_wr_data = write_data;
   assign tbl_commit_valid = write_tbl_commit;
   assign tbl_commit_slot = write_data[0];
-  assign tbl_rd_slot = tbl_slot_q;
-  assign tbl_rd_index = tbl_index_q;
+  assign tbl_rd_slot = tbl_slot_next;
+  assign tbl_rd_index = tbl_index_next;
 
   // READ DECODE
   logic read_counter_hit;
@@ -503,13 +506,16 @@ module pfc_regs #(
     if (!rst_n) begin
       tbl_slot_q  <= 1'b0;
       tbl_index_q <= '0;
-    end else if (write_tbl_addr) begin
-      tbl_slot_q  <= write_data[16];
-      tbl_index_q <= write_data[15:0];
     end else begin
-      tbl_index_q <= tbl_index_q + 16'(write_tbl_data) + 16'(read_tbl_data);
+      tbl_slot_q  <= tbl_slot_next;
+      tbl_index_q <= tbl_index_next;
     end
   end
+
+  // pfc_tbl reads its host copy a cycle ahead, so it is given the next index.
+  assign tbl_slot_next  = write_tbl_addr ? write_data[16] : tbl_slot_q;
+  assign tbl_index_step = 16'(write_tbl_data) + 16'(read_tbl_data);
+  assign tbl_index_next = write_tbl_addr ? write_data[15:0] : tbl_index_q + tbl_index_step;
 
   // EVENTS
   // Refused pushes and table requests are counted here, beside the events

@@ -1,4 +1,7 @@
 rtl/pfc_pkg.sv
 rtl/pfc_fifo.sv
+rtl/pfc_ram_1r1w.sv
+rtl/pfc_tbl_host.sv
+rtl/pfc_tbl_copy.sv
 rtl/pfc_tbl.sv
 rtl/pfc_regs.sv

@@ -1,2 +1,5 @@
 rtl/pfc_pkg.sv
+rtl/pfc_ram_1r1w.sv
+rtl/pfc_tbl_host.sv
+rtl/pfc_tbl_copy.sv
 rtl/pfc_tbl.sv

@@ -158,6 +158,27 @@ module tb_pfc_tbl;
     return row;
   endfunction
 
+  // A reader sees only its own fields, and the others read zero: the tail
+  // for pfc_sched_enc and pfc_rmrx, offsets and mask for pfc_enc, delays
+  // and bank map for pfc_dec_core, offsets for pfc_dout.
+  function automatic tbl_row_t reader_view(int unsigned port, tbl_row_t row);
+    tbl_row_t view;
+    view = '0;
+    case (port)
+      0, 2: view.tail = row.tail;
+      1: begin
+        view.fwd   = row.fwd;
+        view.tmask = row.tmask;
+      end
+      3: begin
+        view.delay   = row.delay;
+        view.bankmap = row.bankmap;
+      end
+      default: view.fwd = row.fwd;
+    endcase
+    return view;
+  endfunction
+
   // HOST ACCESS
   task automatic host_write(logic slot, logic [15:0] index, logic [31:0] data, bit expect_error);
     bit accepted;
@@ -246,11 +267,14 @@ module tb_pfc_tbl;
     end
   endtask
 
+  // The read index is given a cycle ahead of the data.
   task automatic check_readback(logic slot, logic [15:0] index);
     logic [31:0] expected;
     expected = model_word(slot, index);
-    tbl_rd_slot = slot;
+    @(negedge clk);
+    tbl_rd_slot  = slot;
     tbl_rd_index = index;
+    @(posedge clk);
     #1;
     if (tbl_rd_data !== expected)
       $fatal(
@@ -329,7 +353,7 @@ module tb_pfc_tbl;
       @(posedge clk);
       #1;
       for (int port = 0; port < NUM_RD; port++) begin
-        expected = model_row(slot_asked[port], phase_asked[port]);
+        expected = reader_view(port, model_row(slot_asked[port], phase_asked[port]));
         if (rd_row[port] !== expected)
           $fatal(
               1,
@@ -343,6 +367,156 @@ module tb_pfc_tbl;
           );
         checks++;
       end
+    end
+  endtask
+
+  // Every index of both slots in host read order, reserved words included.
+  function automatic void slot_sweep(ref logic [16:0] order[$]);
+    order = {};
+    for (int slot = 0; slot < 2; slot++) begin
+      order.push_back({1'(slot), 16'h000});
+      order.push_back({1'(slot), 16'h001});
+      for (int phase = 0; phase < T_MAX; phase++) begin
+        for (int sub = 0; sub < 4; sub++) begin
+          order.push_back({1'(slot), 16'(16'h100 + 4 * phase + sub)});
+          order.push_back({1'(slot), 16'(16'h400 + 4 * phase + sub)});
+        end
+        for (int access = 0; access < 8; access ++)
+        order.push_back({1'(slot), 16'(16'h800 + 8 * phase + access)});
+      end
+    end
+  endfunction
+
+  // A valid index of the word kinds that the rows hold, or PARAM and PUNCT.
+  function automatic logic [15:0] random_index();
+    int unsigned phase;
+    phase = $urandom_range(0, T_MAX - 1);
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return 16'($urandom_range(0, 1));
+      1, 2: return 16'(16'h100 + 4 * phase + $urandom_range(0, 2));
+      3: return 16'(16'h400 + 4 * phase + $urandom_range(0, TMASK_WORDS - 1));
+      default: return 16'(16'h800 + 8 * phase + $urandom_range(0, 7));
+    endcase
+  endfunction
+
+  // Host reads, host writes and all five readers in the same cycles. The
+  // read data of each cycle is checked against the words before that
+  // cycle's write, and the rows against the words of the cycle before.
+  // Reads follow the sweep order when one is given, otherwise they pick
+  // the word just written, the word written a cycle earlier or any word.
+  task automatic window_traffic(int unsigned cycles, logic [16:0] order[$], bit writes,
+                                logic write_slot);
+    logic [16:0] read_now;
+    logic [16:0] read_next;
+    logic [15:0] last_index;
+    logic [NUM_RD-1:0] slot_asked;
+    logic [NUM_RD-1:0][PHASE_W-1:0] phase_asked;
+    tbl_row_t [NUM_RD-1:0] expected_rows;
+    bit rows_pending;
+    bit write_now;
+    logic [15:0] write_index;
+    logic [31:0] write_data;
+    logic [31:0] expected;
+
+    if (order.size() != 0) cycles = order.size();
+    last_index   = 16'h100;
+    rows_pending = 1'b0;
+
+    @(negedge clk);
+    read_now = order.size() != 0 ? order[0] : {write_slot, 16'h100};
+    tbl_rd_slot = read_now[16];
+    tbl_rd_index = read_now[15:0];
+
+    for (int step = 0; step <= cycles; step++) begin
+      @(negedge clk);
+
+      // Data of this cycle
+      expected = model_word(read_now[16], read_now[15:0]);
+      if (tbl_rd_data !== expected)
+        $fatal(
+            1,
+            "tb_pfc_tbl: seed %0h cycle %0d window read slot %0d index %h expected %h got %h",
+            SEED,
+            cycle,
+            read_now[16],
+            read_now[15:0],
+            expected,
+            tbl_rd_data
+        );
+      checks++;
+      if (rows_pending) begin
+        for (int port = 0; port < NUM_RD; port++) begin
+          if (rd_row[port] !== expected_rows[port])
+            $fatal(
+                1,
+                "tb_pfc_tbl: seed %0h cycle %0d reader %0d slot %0d phase %0d expected %h got %h",
+                SEED,
+                cycle,
+                port,
+                slot_asked[port],
+                phase_asked[port],
+                expected_rows[port],
+                rd_row[port]
+            );
+          checks++;
+        end
+      end
+      if (step == cycles) break;
+
+      // Requests of this cycle
+      write_now = writes && $urandom_range(0, 1) == 1;
+      write_index = random_index();
+      write_data = $urandom();
+      tbl_wr_valid = write_now;
+      tbl_wr_slot = write_slot;
+      tbl_wr_index = write_index;
+      tbl_wr_data = write_data;
+
+      if (order.size() != 0) begin
+        read_next = step + 1 < cycles ? order[step+1] : order[step];
+      end else begin
+        case ($urandom_range(
+            0, 2
+        ))
+          0: read_next = {write_slot, write_index};
+          1: read_next = {write_slot, last_index};
+          default: read_next = {1'($urandom()), random_index()};
+        endcase
+      end
+      tbl_rd_slot  = read_next[16];
+      tbl_rd_index = read_next[15:0];
+
+      for (int port = 0; port < NUM_RD; port++) begin
+        rd_slot[port]  = 1'($urandom());
+        rd_phase[port] = PHASE_W'($urandom_range(0, T_MAX - 1));
+      end
+      slot_asked  = rd_slot;
+      phase_asked = rd_phase;
+      for (int port = 0; port < NUM_RD; port++)
+      expected_rows[port] = reader_view(port, model_row(slot_asked[port], phase_asked[port]));
+      rows_pending = 1'b1;
+
+      #1;
+      if (tbl_error !== 1'b0 && write_now)
+        $fatal(
+            1,
+            "tb_pfc_tbl: seed %0h window write slot %0d index %h refused",
+            SEED,
+            write_slot,
+            write_index
+        );
+
+      @(posedge clk);
+      #1;
+      tbl_wr_valid = 1'b0;
+      if (write_now) begin
+        words[write_slot][write_index] = write_data & index_mask(write_index);
+        model_valid[write_slot] = 1'b0;
+        last_index = write_index;
+      end
+      read_now = read_next;
     end
   endtask
 
@@ -432,6 +606,34 @@ module tb_pfc_tbl;
     host_commit(1'b1, 1'b1);
     check_state();
     reader_traffic(500);
+
+    // Read-back of both slots while every reader reads
+    begin
+      logic [16:0] order[$];
+      @(negedge clk);
+      slot_busy = 2'b11;
+      slot_sweep(order);
+      window_traffic(0, order, 1'b0, 1'b0);
+    end
+
+    // Writes into the free slot beside read-back and readers of the locked one
+    begin
+      logic [16:0] order[$];
+      @(negedge clk);
+      slot_busy = 2'b01;
+      window_traffic(3000, order, 1'b1, 1'b1);
+      check_state();
+      host_commit(1'b1, 1'b0);
+      @(negedge clk);
+      slot_busy = 2'b10;
+      window_traffic(3000, order, 1'b1, 1'b0);
+      check_state();
+      host_commit(1'b0, 1'b0);
+      @(negedge clk);
+      slot_busy = 2'b11;
+      slot_sweep(order);
+      window_traffic(0, order, 1'b0, 1'b0);
+    end
 
     // Generation wraps at 256
     @(negedge clk);
