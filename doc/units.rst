@@ -28,9 +28,11 @@ pfc_regs to pfc_sched
 pfc_regs to pfc_tbl
   ``tbl_wr_valid``, ``tbl_wr_slot``, ``tbl_wr_index``, ``tbl_wr_data`` and
   ``tbl_commit_valid``/``tbl_commit_slot``, answered in the same cycle by
-  ``tbl_error`` (locked slot or reserved index). ``tbl_rd_*`` reads one word
-  for TBL_DATA. pfc_tbl reports ``slot_valid``, ``slot_locked`` and the
-  generations.
+  ``tbl_error`` (locked slot or reserved index). ``tbl_rd_slot`` and
+  ``tbl_rd_index`` carry the TBL_ADDR value of the next cycle, and
+  ``tbl_rd_data`` shows that word in the next cycle as it stands before any
+  write of that cycle. pfc_tbl reports ``slot_valid``, ``slot_locked`` and
+  the generations.
 
 pfc_sched to pfc_tbl
   ``slot_busy[1:0]``: a queued or in-flight frame, or an open chain, names
@@ -41,7 +43,18 @@ pfc_tbl to readers
   ``tbl_row_t`` one cycle later. The per-slot ``tbl_code_t`` (M, T and the
   puncture patterns) is a static output of both slots. Read ports are
   numbered: 0 pfc_sched_enc, 1 pfc_enc, 2 pfc_rmrx, 3 pfc_dec_core,
-  4 pfc_dout.
+  4 pfc_dout. Each port returns only the fields of its reader, and the
+  other fields of its ``tbl_row_t`` are zero.
+
+  ====  ===============  ================
+  Port  Reader           Fields
+  ====  ===============  ================
+  0     pfc_sched_enc    TAIL
+  1     pfc_enc          FWD, TMASK
+  2     pfc_rmrx         TAIL
+  3     pfc_dec_core     DELAY, BANKMAP
+  4     pfc_dout         FWD
+  ====  ===============  ================
 
 pfc_sched_enc to pfc_enc to pfc_rmtx
   ``enc_step_t`` from the scheduler (information, fill and tail steps with
@@ -73,3 +86,32 @@ Events
   Every unit drives a ``pfc_events_t`` with pulses in counter order. The top
   ORs them into pfc_regs, which counts them and sets IRQ_STATUS bit i for
   counter i below 15.
+
+Code-table storage
+------------------
+
+PARAM and PUNCT are kept in flops. The per-phase words sit in 1R1W RAMs
+behind ``pfc_ram_1r1w``, with one copy per read port (``pfc_tbl_copy``)
+and one full copy that serves only TBL_DATA (``pfc_tbl_host``). Every
+accepted table write goes to all copies in the same cycle. The RAMs have
+no write mask, so we keep one table word per RAM word: a reader copy has
+one RAM of 2 x t_max rows per word it holds (one per TMASK word and one
+per BANKMAP access), and the host copy is one RAM of 16 words per slot
+and phase. The shapes, in words x bits, are:
+
+=============  ==========================  ==========================
+Copy           Default build               Layout build
+=============  ==========================  ==========================
+pfc_sched_enc  128 x 9                     32 x 9
+pfc_enc        128 x 28, 4 of 128 x 32     32 x 20, 32 x 32
+pfc_rmrx       128 x 9                     32 x 9
+pfc_dec_core   128 x 28, 8 of 128 x 22     32 x 20, 8 of 32 x 22
+pfc_dout       128 x 28                    32 x 20
+host           2048 x 32                   512 x 32
+=============  ==========================  ==========================
+
+A reader reads a slot only while the slot is locked, and a locked slot
+is never written, so a row write never meets a read of the same row that
+is used. The host copy forwards a word written at the edge at which it is
+read. The table words have no reset: ``rst_n`` clears the valid bits and
+the generations and leaves the words as they were.

@@ -657,17 +657,60 @@ module tb_pfc_tbl;
     check_code();
     reader_traffic(1000);
 
-    // Hard reset leaves both slots invalid
+    // Hard reset leaves both slots invalid and keeps the words. The host
+    // and the readers address rows through the reset, and the first cycle
+    // after it shows those rows and takes a write.
+    host_write(1'b1, 16'h101, $urandom(), 1'b0);
     @(negedge clk);
+    tbl_rd_slot  = 1'b0;
+    tbl_rd_index = 16'h806;
+    for (int port = 0; port < NUM_RD; port++) begin
+      rd_slot[port]  = 1'(port);
+      rd_phase[port] = PHASE_W'(T_MAX - 1 - port);
+    end
     rst_n = 1'b0;
     model_valid = '{default: 1'b0};
     model_generation = '{default: 8'd0};
     @(negedge clk);
     rst_n = 1'b1;
+    tbl_wr_valid = 1'b1;
+    tbl_wr_slot = 1'b0;
+    tbl_wr_index = 16'h806;
+    tbl_wr_data = $urandom();
+    #1;
     check_state();
+    if (tbl_rd_data !== model_word(0, 16'h806))
+      $fatal(
+          1,
+          "tb_pfc_tbl: seed %0h first read after reset expected %h got %h",
+          SEED,
+          model_word(
+              0, 16'h806
+          ),
+          tbl_rd_data
+      );
+    for (int port = 0; port < NUM_RD; port++) begin
+      if (rd_row[port] !== reader_view(port, model_row(port % 2, T_MAX - 1 - port)))
+        $fatal(1, "tb_pfc_tbl: seed %0h reader %0d row after reset differs", SEED, port);
+      checks++;
+    end
+    @(posedge clk);
+    #1;
+    tbl_wr_valid = 1'b0;
+    words[0][16'h806] = tbl_wr_data & index_mask(16'h806);
+    if (tbl_rd_data !== words[0][16'h806])
+      $fatal(
+          1,
+          "tb_pfc_tbl: seed %0h write in the first cycle after reset expected %h got %h",
+          SEED,
+          words[0][16'h806],
+          tbl_rd_data
+      );
+    checks += 2;
     host_write(1'b0, 16'h000, $urandom(), 1'b0);
     host_commit(1'b0, 1'b0);
     check_state();
+    readback_slot(1'b0);
 
     $display("tb_pfc_tbl: %0d checks", checks);
     $display("PASS tb_pfc_tbl");
