@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Reference model of the noise generator at its ports, and writer of the unit test vectors."""
+import argparse
+import random
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE_SV = ROOT / "rtl" / "pfc_gng_table.sv"
+
+WORD = 0xFFFF_FFFF
+FORCED = (1 << 31, 1 << 30, 1 << 29)
+FILL = 5          # enabled cycles from a seed load to the first valid sample
+SCALE_SHIFT = 15  # 2^-11 * 2^-8 down to 2^-4
+
+
+class Table:
+    """Coefficients and seed masks read from the generated package."""
+
+    def __init__(self, path=TABLE_SV):
+        text = Path(path).read_text()
+        self.params = {name: int(value) for name, value in
+                       re.findall(r"localparam int unsigned (\w+) = (\d+);", text)}
+        self.coeff = {}
+        for index, c0, c1, c2 in re.findall(r"\d+'d(\d+): result = '\{\d+'d(\d+), \d+'d(\d+), \d+'d(\d+)\};", text):
+            self.coeff[int(index)] = (int(c0), int(c1), int(c2))
+        self.masks = {}
+        for stream, mask3, mask2, mask1 in re.findall(
+                r"(\d+): result = '\{32'h([0-9a-f]{8}), 32'h([0-9a-f]{8}), 32'h([0-9a-f]{8})\};", text):
+            self.masks[int(stream)] = (int(mask1, 16), int(mask2, 16), int(mask3, 16))
+        if not self.coeff or not self.masks:
+            raise RuntimeError(f"gng_model: no table found in {path}")
+
+
+def seeded(table, stream, seed):
+    return tuple((seed ^ mask) | forced for mask, forced in zip(table.masks[stream], FORCED))
+
+
+def taus88(state):
+    s1, s2, s3 = state
+    s1 = (((s1 & 0xFFFF_FFFE) << 12) & WORD) ^ ((((s1 << 13) & WORD) ^ s1) >> 19)
+    s2 = (((s2 & 0xFFFF_FFF8) << 4) & WORD) ^ ((((s2 << 2) & WORD) ^ s2) >> 25)
+    s3 = (((s3 & 0xFFFF_FFF0) << 17) & WORD) ^ ((((s3 << 3) & WORD) ^ s3) >> 11)
+    return s1, s2, s3
+
+
+def magnitude(table, address):
+    """Unit-normal magnitude code (LSB 2^-11) of a 31-bit table address."""
+    p = table.params
+    octave = 31 - address.bit_length()
+    normalized = (address << octave) & 0x7FFF_FFFF
+    key = (normalized >> (30 - p["SUB_W"] - p["OFFSET_W"])) & ((1 << (p["SUB_W"] + p["OFFSET_W"])) - 1)
+    offset = key & ((1 << p["OFFSET_W"]) - 1)
+    sub = key >> p["OFFSET_W"]
+    c0, c1, c2 = table.coeff.get((octave << p["SUB_W"]) | sub, (0, 0, 0))
+    high = offset >> (p["OFFSET_W"] - p["HIGH_W"])
+    slope = (c1 - ((c2 * high) >> p["HIGH_W"])) & ((1 << p["C1_W"]) - 1)
+    y = (c0 - ((slope * offset) >> p["OFFSET_W"])) & ((1 << p["C0_W"]) - 1)
+    return y >> p["GUARD_W"]
+
+
+def sample(table, uniform, scale):
+    """Output code (LSB 1/16 LLR unit) of one uniform at a Q8.8 scale."""
+    rounded = (magnitude(table, uniform & 0x7FFF_FFFF) * scale + (1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT
+    return -rounded if uniform >> 31 else rounded
+
+
+class Gng:
+    def __init__(self, lanes, table):
+        self.table = table
+        self.samples = 2 * lanes
+        self.reset()
+
+    def reset(self):
+        self.load(0)
+
+    def load(self, seed):
+        self.state = [seeded(self.table, stream, seed) for stream in range(self.samples)]
+        self.uniforms = [[] for _ in range(self.samples)]
+        self.edges = 0
+        self.noise = None
+
+    def uniform(self, stream, index):
+        # Index 0 is the seeded state itself, which never reaches the output.
+        values = self.uniforms[stream]
+        while len(values) <= index:
+            s1, s2, s3 = self.state[stream]
+            values.append(s1 ^ s2 ^ s3)
+            self.state[stream] = taus88(self.state[stream])
+        return values[index]
+
+    def cycle(self, rst, enable, seed_load, seed, scale):
+        """Outputs seen in this cycle, then the clock edge that ends it."""
+        if rst:
+            self.reset()
+            return False, None
+        valid = bool(enable) and self.edges >= FILL
+        noise = self.noise
+        if seed_load:
+            self.load(seed)
+        elif enable:
+            self.edges += 1
+            if self.edges >= FILL - 1:
+                index = self.edges - (FILL - 1)
+                self.noise = [sample(self.table, self.uniform(stream, index), scale)
+                              for stream in range(self.samples)]
+        return valid, noise
+
+
+def stimulus(rng, cycles):
+    rst, enable, seed_load, seed, scale = 0, 1, 0, 0, 0x0200
+    rows = []
+    for cycle in range(cycles):
+        roll = rng.random()
+        rst = 1 if cycle in (cycles // 2, cycles // 2 + 1) else 0
+        enable = 0 if roll < 0.2 else 1
+        seed_load = 1 if rng.random() < 0.03 or cycle in (40, 41, 150) else 0
+        if seed_load:
+            seed = rng.choice([0, 0xFFFF_FFFF, 0x8000_0000, rng.getrandbits(32)])
+        if rng.random() < 0.05:
+            scale = rng.choice([0, 1, 0x0100, 0xFFFF] + [rng.getrandbits(16)] * 4)
+        if cycle < 60:
+            enable = 1
+        rows.append((rst, enable, seed_load, seed, scale))
+    return rows
+
+
+def write_cases(out, table, cycles, seed):
+    out.mkdir(parents=True, exist_ok=True)
+    for lanes in (1, 4, 32):
+        rng = random.Random(seed + lanes)
+        model = Gng(lanes, table)
+        lines = [f"# Generated by dv/model/gng_model.py --cases, {2 * lanes} samples per cycle"]
+        for rst, enable, seed_load, seed_value, scale in stimulus(rng, cycles):
+            valid, noise = model.cycle(rst, enable, seed_load, seed_value, scale)
+            word = "".join(f"{value & 0xFFFF:04x}" for value in reversed(noise)) if valid else "0"
+            lines.append(f"{rst} {enable} {seed_load} {seed_value:08x} {scale:04x} {int(valid)} {word}")
+        (out / f"lanes{lanes}.txt").write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default=str(ROOT / "dv/tests/cases/gng"))
+    parser.add_argument("--cycles", type=int, default=400)
+    parser.add_argument("--seed", type=int, default=55)
+    args = parser.parse_args()
+    write_cases(Path(args.cases), Table(), args.cycles, args.seed)
+
+
+if __name__ == "__main__":
+    main()

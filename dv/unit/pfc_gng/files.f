@@ -1,0 +1,1 @@
+dv/unit/pfc_gng/tb_gng_vectors.sv
