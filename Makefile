@@ -80,6 +80,8 @@ py-tests:
 	@$(PYTHON) dv/tests/test_tables.py
 	@$(PYTHON) dv/tests/test_model.py
 	@$(PYTHON) dv/model/accuracy.py --quick
+	@$(MAKE) --no-print-directory unit UNIT=pfc_gng
+	@$(PYTHON) dv/tests/test_gng.py --sim $(BUILD)/unit/pfc_gng/obj/sim --work $(BUILD)/gng
 
 # TOP-LEVEL TESTS
 TOP_NEEDS ?= enc,dec
