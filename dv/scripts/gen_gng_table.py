@@ -9,14 +9,14 @@ from scipy.stats import norm
 
 MAG_W = 31      # uniform bits that address the table
 SUB_W = 2       # sub-segments per octave, as address bits
-OFFSET_W = 12   # offset inside a segment
-HIGH_W = 6      # offset bits that feed the c2 multiply
-GUARD_W = 4     # Horner bits below the output LSB
+OFFSET_W = 11   # offset inside a segment
+HIGH_W = 7      # offset bits that feed the c2 multiply
+GUARD_W = 3     # Horner bits below the output LSB
 OUT_FRAC = 11   # the unit-normal LSB is 2^-OUT_FRAC
 Y_FRAC = OUT_FRAC + GUARD_W
 C0_W = 3 + Y_FRAC
-C1_W = 13
-C2_W = 9
+C1_W = 12
+C2_W = 8
 OCTAVES = 32
 STREAMS = 64
 MASK_SEED = 20261220

@@ -13,7 +13,7 @@ from scipy import stats
 ROOT = Path(__file__).resolve().parents[2]
 
 SUB_W = 2
-OFFSET_W = 12
+OFFSET_W = 11
 OUT_FRAC = 11
 LANES = 32
 SAMPLES = 2 * LANES
