@@ -47,24 +47,28 @@ module pfc_gng_icdf
   end
 
   // COEFFICIENTS AND SLOPE
-  coeff_t                coeff_s1;
-  logic   [OFFSET_W-1:0] offset_s1;
+  logic         [ INDEX_W-1:0] index_s1;
+  logic         [    C0_W-1:0] c0_s1;
+  slope_coeff_t                coeff_s1;
+  logic         [OFFSET_W-1:0] offset_s1;
   // verilator lint_off UNUSEDSIGNAL
-  logic   [ CURVE_W-1:0] curve_s1;
+  logic         [ CURVE_W-1:0] curve_s1;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  sign_s2_q;
-  logic   [    C0_W-1:0] c0_s2_q;
-  logic   [    C1_W-1:0] slope_s2_q;
-  logic   [OFFSET_W-1:0] offset_s2_q;
+  logic                        sign_s2_q;
+  logic         [    C0_W-1:0] c0_s2_q;
+  logic         [    C1_W-1:0] slope_s2_q;
+  logic         [OFFSET_W-1:0] offset_s2_q;
 
-  assign coeff_s1  = coeff({octave_s1_q, key_s1_q[KEY_W-1-:SUB_W]});
+  assign index_s1  = {octave_s1_q, key_s1_q[KEY_W-1-:SUB_W]};
+  assign c0_s1     = base_coeff(index_s1);
+  assign coeff_s1  = slope_coeff(index_s1);
   assign offset_s1 = key_s1_q[OFFSET_W-1:0];
   assign curve_s1  = coeff_s1.c2 * offset_s1[OFFSET_W-1-:HIGH_W];
 
   always_ff @(posedge clk) begin
     if (enable) begin
       sign_s2_q   <= sign_s1_q;
-      c0_s2_q     <= coeff_s1.c0;
+      c0_s2_q     <= c0_s1;
       slope_s2_q  <= coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
       offset_s2_q <= offset_s1;
     end
@@ -90,5 +94,25 @@ module pfc_gng_icdf
 
   assign sign = sign_s3_q;
   assign magnitude = magnitude_s3_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Checked on stage 1, because every bit pattern there is a legal segment
+  // and offset, while the later stages start from arbitrary contents.
+  logic [         C1_W-1:0] slope_check;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [C1_W+OFFSET_W-1:0] product_check;
+  // verilator lint_on UNUSEDSIGNAL
+  assign slope_check   = coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
+  assign product_check = slope_check * offset_s1;
+
+  a_slope_no_borrow :
+  assert property (@(posedge clk) coeff_s1.c1 >= C1_W'(curve_s1[CURVE_W-1:HIGH_W]))
+  else $error("pfc_gng_icdf: negative slope in segment %0d", index_s1);
+
+  a_value_no_borrow :
+  assert property (@(posedge clk) c0_s1 >= Y_W'(product_check[C1_W+OFFSET_W-1:OFFSET_W]))
+  else $error("pfc_gng_icdf: negative value in segment %0d", index_s1);
+`endif
 
 endmodule

@@ -46,4 +46,15 @@ module pfc_gng_urng #(
 
   assign uniform = state_q[0] ^ state_q[1] ^ state_q[2];
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic assert_off;
+  assign assert_off = !rst_n;
+
+  a_state_allowed :
+  assert property (@(posedge clk) disable iff (assert_off)
+      state_q[0][31:1] != '0 && state_q[1][31:3] != '0 && state_q[2][31:4] != '0)
+  else $error("pfc_gng_urng: stream %0d reached a forbidden state", STREAM);
+`endif
+
 endmodule

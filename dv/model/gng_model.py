@@ -21,9 +21,10 @@ class Table:
         text = Path(path).read_text()
         self.params = {name: int(value) for name, value in
                        re.findall(r"localparam int unsigned (\w+) = (\d+);", text)}
+        base = {int(index): int(c0) for index, c0 in re.findall(r"\d+'d(\d+): result = \d+'d(\d+);", text)}
         self.coeff = {}
-        for index, c0, c1, c2 in re.findall(r"\d+'d(\d+): result = '\{\d+'d(\d+), \d+'d(\d+), \d+'d(\d+)\};", text):
-            self.coeff[int(index)] = (int(c0), int(c1), int(c2))
+        for index, c1, c2 in re.findall(r"\d+'d(\d+): result = '\{\d+'d(\d+), \d+'d(\d+)\};", text):
+            self.coeff[int(index)] = (base[int(index)], int(c1), int(c2))
         self.masks = {}
         for stream, mask3, mask2, mask1 in re.findall(
                 r"(\d+): result = '\{32'h([0-9a-f]{8}), 32'h([0-9a-f]{8}), 32'h([0-9a-f]{8})\};", text):

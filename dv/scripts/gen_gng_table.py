@@ -20,6 +20,7 @@ C2_W = 8
 OCTAVES = 32
 STREAMS = 64
 MASK_SEED = 20261220
+ALL_OFFSETS = np.arange(1 << OFFSET_W, dtype=np.int64)
 
 
 def exact(uniform):
@@ -72,9 +73,12 @@ def fit_segment(offsets, first, last):
     best = None
     for d1 in (0, -1, 1, -2, 2):
         for d0 in range(-24, 25):
-            slope, y = horner(centre + d0, c1 + d1, c2, offsets)
+            # Every offset must stay borrow-free, not only those that addresses reach,
+            # because the core asserts it on whatever its stage registers hold.
+            slope, y = horner(centre + d0, c1 + d1, c2, ALL_OFFSETS)
             if slope.min() < 0 or y.min() < 0:
                 continue
+            y = y[offsets]
             error = worst_error(y, x_first, x_last)
             if best is None or error < best[0]:
                 best = (error, centre + d0, c1 + d1, c2)
@@ -114,17 +118,30 @@ def write_sv(path, rows, masks):
         f"  localparam int unsigned STREAMS = {STREAMS};",
         "",
         "  typedef struct packed {",
-        "    logic [C0_W-1:0] c0;",
         "    logic [C1_W-1:0] c1;",
         "    logic [C2_W-1:0] c2;",
-        "  } coeff_t;",
+        "  } slope_coeff_t;",
         "",
-        "  function automatic coeff_t coeff(input logic [INDEX_W-1:0] index);",
-        "    coeff_t result;",
+        "  // c0 and the slope terms are two tables, so that neither ROM exceeds",
+        "  // the 4,096 bits that the synthesis flow accepts without a RAM macro.",
+        "  function automatic logic [C0_W-1:0] base_coeff(input logic [INDEX_W-1:0] index);",
+        "    logic [C0_W-1:0] result;",
         "    case (index)",
     ]
     for lz, sub, (_, c0, c1, c2) in rows:
-        lines.append(f"      {index_w}'d{(lz << SUB_W) | sub}: result = '{{{C0_W}'d{c0}, {C1_W}'d{c1}, {C2_W}'d{c2}}};")
+        lines.append(f"      {index_w}'d{(lz << SUB_W) | sub}: result = {C0_W}'d{c0};")
+    lines += [
+        "      default: result = '0;",
+        "    endcase",
+        "    return result;",
+        "  endfunction",
+        "",
+        "  function automatic slope_coeff_t slope_coeff(input logic [INDEX_W-1:0] index);",
+        "    slope_coeff_t result;",
+        "    case (index)",
+    ]
+    for lz, sub, (_, c0, c1, c2) in rows:
+        lines.append(f"      {index_w}'d{(lz << SUB_W) | sub}: result = '{{{C1_W}'d{c1}, {C2_W}'d{c2}}};")
     lines += [
         "      default: result = '0;",
         "    endcase",
