@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Reference model of the noise generator at its ports, and writer of the unit test vectors."""
 import argparse
 import random
 import re

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Fit the noise generator's inverse-CDF table and write it as a SystemVerilog package."""
 import argparse
 import sys
 from pathlib import Path

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Statistics of the noise generator on samples captured from RTL simulation."""
 import argparse
 import filecmp
 import subprocess
@@ -17,7 +16,7 @@ OFFSET_W = 11
 OUT_FRAC = 11
 LANES = 32
 SAMPLES = 2 * LANES
-BEATS = 15_625                          # 10^6 samples per capture
+BEATS = 15_625  # 10^6 samples per capture
 CAPTURE_SEED = 0x1F2E3D4C
 SCALES = (0x00C0, 0x0200, 0x0880, 0x2800)  # K*sigma 0.75, 2, 8.5 and 40 LLR units
 KS_SCALE = 0x0200
