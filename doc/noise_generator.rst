@@ -61,7 +61,7 @@ seeds give the same streams. Each stream starts at an unrelated point of
 the period, and the test checks that no two streams are correlated. Reset
 loads seed 0.
 
-The uniform of the seeded state itself is dropped, because it is a plain
+We drop the uniform of the seeded state itself, because it is a plain
 function of the seed. Sample k of a stream (k = 1, 2, ...) uses the uniform
 after k steps, as a software taus88 returns it on its k-th call.
 
@@ -118,9 +118,10 @@ whether or not an address reaches it, and the core asserts this on its
 stage 1 registers. The worst error over every address is 0.754 LSB of
 2^-11, in the first segment of octave 1.
 
-The coefficients are kept in two case tables, one for c0 and one for c1
-and c2. A single table of 128 x 37 bits is inferred as a ROM larger than
-the 4,096 bits that the synthesis flow accepts without a RAM macro.
+We keep the coefficients in two case tables, one for c0 and one for c1
+and c2, because a single table of 128 x 37 bits is inferred as a ROM
+larger than the 4,096 bits that the synthesis flow accepts without a RAM
+macro.
 
 Scaling
 -------
@@ -198,6 +199,7 @@ Check                                  Result
 =====================================  ===================================
 Worst segment error                    0.754 LSB (limit 1)
 Largest magnitude, address 0           6.338 sigma
+Largest captured sample (4 x 10^6)     4.750 sigma
 Variance error at 0.75, 2, 8.5 and 40  +0.076%, +0.054%, +0.011%, +0.016%
 KS test at 2 (10^6 samples)            D = 0.000538, p = 0.93
 Largest stream or lag-1 correlation    0.027
