@@ -668,3 +668,259 @@ becomes complete with ``aborted``, in order. A decoded frame cut by a
 reset gets no TLAST. After any reset the next frame on the path starts
 fresh, and every port accepts a transfer in the first cycle after the
 reset ends.
+
+Test path
+---------
+
+The test path (pfc_bist) sits at the four stream ports. It contains a PRBS
+source that replaces information in, a PRBS checker on decoded out, a CRC-32
+signature on each of the four streams, a Gaussian noise generator and a
+loopback from coded out to LLR in. Each part has its own enable in
+BIST_CTRL, and with every enable clear the block is invisible at the ports.
+The test path never changes L, LAT_ENC or the latency of a marker.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The testbench can probe these nets of ``pfc_top`` by name. Each stream has
+``_tvalid``, ``_tdata``, ``_tuser`` and ``_tlast``, with the widths of the
+matching port.
+
+=====================  ========================================================
+Net                    Stream
+=====================  ========================================================
+``tx_info_*``          information steps the encoder path takes, after the
+                       PRBS source mux, with ``tx_info_tready``
+``tx_coded_*``         pfc_rmtx output before the split between coded out and
+                       the loopback, with ``tx_coded_tready``
+``rx_llr_*``           LLR beats pfc_rmrx takes, after the loopback mux
+                       (no ready)
+``u_bist.noise``       noise samples of the current cycle, 2L x 16 bits, with
+                       ``u_bist.noise_valid``
+=====================  ========================================================
+
+Registers
+~~~~~~~~~
+
+======  ===================  ======  ===========  ================================
+Offset  Name                 Access  Reset        Fields
+======  ===================  ======  ===========  ================================
+0x400   BIST_CTRL            RW      0x00000300   [0] PRBS_EN, [1] CHK_EN,
+                                                  [2] CRC_EN, [3] LB_EN,
+                                                  [4] NOISE_EN, [9:8] PRBS_SEL
+0x404   BIST_PRBS_SEED       RW      0x00000001   [30:0] SEED
+0x408   BIST_MARKER          RW      0x00000000   [15:0] PERIOD
+0x40C   BIST_GNG_SEED        RW      0x00000001   [31:0] SEED
+0x410   BIST_LB_K            RW      0x00000040   [7:0] K
+0x414   BIST_LB_KSIGMA       RW      0x00000000   [15:0] KSIGMA
+0x418   BIST_CLEAR           WO      n/a          any value clears the statistics
+0x41C   BIST_STATUS          RO      0            [0] CHK_IN_FRAME,
+                                                  [1] NOISE_VALID
+0x420   BIST_CHK_BITS_LO     RO      0            [31:0] COUNT
+0x424   BIST_CHK_BITS_HI     RO      0            [15:0] COUNT
+0x428   BIST_CHK_ERRS_LO     RO      0            [31:0] COUNT
+0x42C   BIST_CHK_ERRS_HI     RO      0            [15:0] COUNT
+0x430   BIST_CHK_FRAMES_LO   RO      0            [31:0] COUNT
+0x434   BIST_CHK_FRAMES_HI   RO      0            [15:0] COUNT
+0x438   BIST_LB_IGNORED      RO      0            [31:0] COUNT
+0x440   BIST_CRC_INFO        RO      0            [31:0] CRC
+0x444   BIST_CRC_CODED       RO      0            [31:0] CRC
+0x448   BIST_CRC_LLR         RO      0            [31:0] CRC
+0x44C   BIST_CRC_DEC         RO      0            [31:0] CRC
+======  ===================  ======  ===========  ================================
+
+Field meanings:
+
+- PRBS_EN: the PRBS source drives the encoder path instead of information in.
+- CHK_EN: the checker compares decoded out against the PRBS.
+- CRC_EN: the four signatures take beats.
+- LB_EN: coded beats loop back into the decoder path instead of LLR in.
+- NOISE_EN: the noise generator runs and its samples are added in the
+  loopback. With NOISE_EN clear the loopback adds zero noise.
+- PRBS_SEL: 0 PRBS-7, 1 PRBS-15, 2 PRBS-23, 3 PRBS-31, for the source and
+  the checker alike.
+- PERIOD: the source marks every PERIOD-th information step, 0 for none.
+- K: unsigned, 4 integer and 4 fraction bits, in LLR units (0x40 is 4.0).
+- KSIGMA: unsigned, 8 integer and 8 fraction bits, the noise standard
+  deviation in LLR units (K times sigma), given to the noise generator as
+  its scale.
+
+Bits not listed read as zero and are ignored on write.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+The six configuration registers (BIST_CTRL to BIST_LB_KSIGMA) can be
+written only while CTRL.ENC_SRST and CTRL.DEC_SRST are both 1. A write at
+any other time returns SLVERR and has no effect. A mode therefore never
+changes while a frame is open on either path, and every frame runs under
+one configuration from its first step to its last. BIST_CLEAR and reads are
+allowed at any time.
+
+Every accepted write to BIST_CTRL or BIST_GNG_SEED restarts the noise
+generator from BIST_GNG_SEED (the generator's own seed load).
+
+What each mode does at the ports:
+
+=========  ====================================================================
+Mode       Ports
+=========  ====================================================================
+PRBS_EN    ``s_info_tready`` is held low and information in is ignored.
+           ``tx_info_*`` comes from the PRBS source.
+LB_EN      ``m_coded_tvalid``, ``m_coded_tdata``, ``m_coded_tuser`` and
+           ``m_coded_tlast`` are held at zero and ``m_coded_tready`` is
+           ignored. ``tx_coded_tready`` is 1. LLR in is ignored, and every
+           cycle with ``s_llr_tvalid`` high counts in BIST_LB_IGNORED.
+           ``rx_llr_*`` comes from the loopback.
+CHK_EN     no effect at the ports
+CRC_EN     no effect at the ports
+NOISE_EN   no effect at the ports
+=========  ====================================================================
+
+PRBS sequences
+~~~~~~~~~~~~~~
+
+The source and the checker use one of four ITU-T O.150 sequences. For the
+polynomial x^n + x^m + 1 the bit sequence b(0), b(1), ... is::
+
+    b(k) = S[k]                      for 0 <= k < n
+    b(k) = b(k-n) XOR b(k-m)         for k >= n
+
+=========  ==  ==  ==============================
+PRBS_SEL   n   m   Polynomial
+=========  ==  ==  ==============================
+0          7   6   x^7 + x^6 + 1 (PRBS-7)
+1          15  14  x^15 + x^14 + 1 (PRBS-15)
+2          23  18  x^23 + x^18 + 1 (PRBS-23)
+3          31  28  x^31 + x^28 + 1 (PRBS-31)
+=========  ==  ==  ==============================
+
+Every frame restarts the sequence. Its start state S (n bits) comes from
+SEED and the frame's 16-bit tag::
+
+    x = SEED XOR (tag[14:0] << 16) XOR tag        (31 bits)
+    S = x[n-1:0], or 1 when x[n-1:0] is zero
+
+so S is never zero. Information step i of the frame (i = 0 at its first
+step, tail steps not counted) carries b(i*L + l) on lane l. A step
+therefore takes the next L bits of the sequence, lane 0 first.
+
+PRBS source
+~~~~~~~~~~~
+
+With PRBS_EN set the source offers a beat on ``tx_info_*`` whenever the
+encoder path has an open frame that needs an information step. The beat
+carries the next step of the open frame's sequence, seeded from the tag of
+the encoder descriptor. TLAST is set on the frame's last information step
+(at the descriptor length), so a PRBS frame is never short or long. TUSER
+(the marker) is set on step i when PERIOD is not zero and i mod PERIOD is 0.
+The source advances only on a handshake, so coded-out backpressure and tail
+steps do not skip bits.
+
+After an encoder soft reset that cut a frame in mid-data, the input is
+dropping beats up to the next TLAST (see "Information in"). The source then
+offers one beat with TDATA zero, TUSER zero and TLAST set, which the input
+takes and drops, before the next frame's first step.
+
+PRBS checker
+~~~~~~~~~~~~
+
+The checker looks at decoded out at every handshake (TVALID and TREADY
+high). At a beat with ``sof`` set it loads S from SEED and the tag in the
+beat's TUSER, and the beat opens a frame. The checker then expects step i
+of the frame (i = 0 at the ``sof`` beat) to carry b(i*L + l) on lane l.
+A frame stays open up to and including its TLAST beat.
+
+- A beat outside an open frame (no ``sof`` seen since the last TLAST, since
+  reset, since a decoder soft reset or while CHK_EN was clear) is not
+  compared and counts nowhere.
+- A beat with ``err`` set is not compared. This covers the closing beat and
+  the last data beat of a frame closed early. It still counts as step i of
+  its frame and marks the frame errored.
+- Every other beat of an open frame is compared. It adds L to BITS and the
+  number of lanes that differ from the expected bits to ERRS.
+- At a TLAST beat the frame closes. It adds 1 to FRAMES when any of its
+  beats had ``err`` set or any compared beat had a differing lane.
+- A ``sof`` beat inside an open frame starts the new frame, and the old one
+  is dropped without counting in FRAMES. A decoder soft reset closes the
+  open frame in the same way.
+
+A lost frame produces no beats, and an overflowed or short frame ends with
+an ``err`` beat, so none of them charges bit errors to the next frame.
+
+CRC signatures
+~~~~~~~~~~~~~~
+
+Each stream has a CRC-32 as in IEEE 802.3 (polynomial 0x04C11DB7, reflected
+input and output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), which is
+the value ``zlib.crc32`` gives. The signature covers the TDATA of every
+beat taken since the last clear (or reset) while CRC_EN was set, as one
+byte string in the order the beats were taken. A beat gives ceil(W/8) bytes
+where W is the TDATA width, with byte j = TDATA[8j+7:8j] and the bits above
+W in the last byte zero. TUSER and TLAST are not covered. A signature with
+no beats reads 0x00000000.
+
+==============  =================================  ========  ====  ====  ====
+Register        Beats taken                        W         L=1   L=4   L=32
+==============  =================================  ========  ====  ====  ====
+BIST_CRC_INFO   ``tx_info`` handshake              L         1     1     4
+BIST_CRC_CODED  ``tx_coded`` handshake             2L        1     1     8
+BIST_CRC_LLR    ``rx_llr_tvalid`` high             12L       2     6     48
+BIST_CRC_DEC    ``m_dec`` handshake                L         1     1     4
+==============  =================================  ========  ====  ====  ====
+
+The last three columns give the bytes per beat. The info signature includes
+beats the input takes and drops (long frames, the drop after a soft reset).
+The coded signature includes the zero half 1 of a partial beat. The LLR
+signature includes beats that pfc_rmrx drops or ignores (no descriptor,
+overrun, decoder soft reset). In loopback the coded signature sees every
+loopback beat, because ``tx_coded_tready`` is 1.
+
+Loopback
+~~~~~~~~
+
+With LB_EN set, every beat transferred on ``tx_coded`` at rising edge e is
+placed on ``rx_llr_*`` for the cycle after edge e + 1, so that pfc_rmrx
+takes it at edge e + 2 (D_LB = 2). TUSER and TLAST go through unchanged,
+so ``sof``, ``eof``, markers, tags and ``partial`` bind the frame as they do
+on the port, at every rate. LLR j of the beat (``rx_llr_tdata[6j+5:6j]``)
+comes from coded bit j (``tx_coded_tdata[j]``) and noise sample j, for all
+2L positions, also in a partial beat. With s the sum in 1/16 LLR units::
+
+    s   = (b ? -K : K) + n          (K and n as signed integers, 1/16 LLR units)
+    LLR = min(31, max(-31, floor((s + 8) / 16)))
+
+This is saturate6(round(K*y)) for y = (1 - 2b) + sigma*N(0,1), with ties
+rounded up. The noise n is ``u_bist.noise[j]`` in the cycle before edge e
+(the value sampled at edge e) when NOISE_EN is set and
+``u_bist.noise_valid`` is high, and 0 otherwise. For example K = 0x40 and
+n = 0 give LLR +4 for b = 0 and -4 for b = 1.
+
+While NOISE_EN and LB_EN are both set the noise generator advances every
+cycle, whether or not a beat is transferred, so the samples a beat meets
+depend on its cycle. With KSIGMA = 0 the generator gives zero samples, and
+the loopback is then fully determined by the coded beats. Beats in the
+loopback when a soft reset of either path starts are dropped.
+
+Statistics and snapshots
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics are the checker counts BITS, ERRS and FRAMES (48 bits each,
+saturating at 2^48 - 1), BIST_LB_IGNORED (32 bits, wrapping) and the four
+CRC registers. A beat transferred at rising edge e is taken into the
+statistics at edge e + 3.
+
+A read of BIST_STATUS takes a snapshot of all of them at the edge at which
+its RVALID is first asserted. The snapshot holds every beat taken into the
+statistics before that edge. Registers 0x420 to 0x44C return the snapshot,
+never the live values, so software reads BIST_STATUS first and then any
+mix of the others. A _HI register holds bits 47:32 of the count in [15:0],
+with [31:16] zero, and a CRC register holds the final signature. The
+snapshot reads zero after reset. BIST_STATUS itself returns live status:
+CHK_IN_FRAME while the checker has an open frame, and NOISE_VALID while
+the noise generator gives valid samples.
+
+A write to BIST_CLEAR, at the edge at which it takes effect, sets every
+live statistic to its empty value (zero counts, an empty CRC). A beat taken
+into the statistics at that same edge counts after the clear. The checker's
+open frame and the snapshot are not changed by a clear.

@@ -20,6 +20,7 @@ FREE_TEXT = {
     "head record: unsatisfied checks",
     "any value pops the head",
     "table word at tbl_addr",
+    "any value clears the statistics",
 }
 
 FIELD_RE = re.compile(r"\[(\d+)(?::(\d+))?\]\s*([^,\[]+)")
@@ -64,6 +65,14 @@ def find_table(tables, first_cells):
         if header[:len(first_cells)] == first_cells:
             return rows
     raise SystemExit(f"table with header {first_cells} not found")
+
+
+def find_tables(tables, first_cells):
+    rows = [row for header, table in tables if header[:len(first_cells)] == first_cells
+            for row in table]
+    if not rows:
+        raise SystemExit(f"table with header {first_cells} not found")
+    return rows
 
 
 def symbol(name):
@@ -154,7 +163,7 @@ def main():
 
     # Registers
     register_fields = {}
-    for offset, name, access, reset, fields in find_table(tables, ["Offset", "Name", "Access"]):
+    for offset, name, access, reset, fields in find_tables(tables, ["Offset", "Name", "Access"]):
         where = f"register {name}"
         if not re.fullmatch(r"0x[0-9A-Fa-f]+", offset):
             check.errors.append(f"{where}: offset {offset!r} not understood")
@@ -163,6 +172,8 @@ def main():
         check.expect(f"PFC_REG_{register}", int(offset, 16), where)
         if access == "RO" and re.fullmatch(r"0x[0-9A-Fa-f]+", reset):
             check.expect(f"PFC_{register}_VALUE", int(reset, 16), where)
+        if access == "RW" and re.fullmatch(r"0x[0-9A-Fa-f]+", reset):
+            check.expect(f"PFC_{register}_RESET", int(reset, 16), where)
         copy = re.fullmatch(r"as (\w+)", fields)
         parsed = register_fields.get(copy.group(1), []) if copy else parse_fields(fields)
         if not parsed and fields.lower() not in FREE_TEXT:
