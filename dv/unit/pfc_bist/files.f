@@ -1,0 +1,1 @@
+dv/unit/pfc_bist/pfc_gng.sv

@@ -1,0 +1,7 @@
+rtl/pfc_pkg.sv
+rtl/pfc_prbs_step.sv
+rtl/pfc_prbs_gen.sv
+rtl/pfc_prbs_chk.sv
+rtl/pfc_crc32.sv
+rtl/pfc_bist_lb.sv
+rtl/pfc_bist.sv
