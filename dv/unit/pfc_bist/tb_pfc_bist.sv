@@ -633,6 +633,7 @@ module tb_pfc_bist;
   // Loopback through the whole block, with and without noise
   task automatic test_block_loopback();
     int ignored = 0;
+    int noisy = 0;
     @(negedge clk);
     enc_srst = 1'b1;
     dec_srst = 1'b1;
@@ -667,6 +668,7 @@ module tb_pfc_bist;
       #1;
       if (!tx_coded_tready || m_coded_tvalid || m_coded_tdata !== '0) fail("coded port not quiet");
       noise = (noise_en && u_bist.noise_valid) ? u_bist.noise : '0;
+      noisy += noise != '0;
       for (int j = 0; j < SAMPLES; j++) begin
         int sum = (bits[j] ? -int'(k_value) : int'(k_value)) + int'($signed(noise[j])) + 8;
         int value = sum >>> 4;
@@ -683,6 +685,7 @@ module tb_pfc_bist;
         fail($sformatf("block loopback beat %0d: %h, expected %h", beat, rx_llr_tdata, expected));
       end
     end
+    if (noisy < 100) fail($sformatf("only %0d beats met noise", noisy));
     repeat (STAT_DELAY + 1) @(negedge clk);
     take_snapshot();
     if (snap_ignored !== 32'(ignored))

@@ -1,1 +1,0 @@
-dv/unit/pfc_bist/pfc_gng.sv
