@@ -14,6 +14,7 @@ that path's soft reset as a synchronous clear.
    LLR in  -> pfc_rmrx -> pfc_dec_core (head, pfc_dctl, pfc_dproc x num_proc) -> pfc_dout -> decoded out
                   \------------------ pfc_time (side information) ------------------/
    pfc_regs <-> pfc_sched (queues, completions)    pfc_regs <-> pfc_tbl (slots)
+   pfc_bist at the ports: PRBS source -> tx_info, tx_coded -> loopback -> rx_llr, checker on decoded out
 
 Connections
 -----------
@@ -68,6 +69,29 @@ pfc_dec_core to pfc_dout
   entered. pfc_dout writes the output FIFO L_TAIL cycles later and raises
   ``dec_frame_done`` with the completion record when a frame's last step
   is written.
+
+pfc_bist at the stream ports
+  pfc_bist sits between the four ports and the paths. It drives
+  ``tx_info_*`` into pfc_sched (the PRBS source or information in), splits
+  ``tx_coded_*`` from pfc_rmtx between coded out and the loopback, and
+  drives ``rx_llr_*`` into pfc_rmrx (the loopback or LLR in). It watches
+  decoded out without touching it. pfc_sched_enc shows the open encoder
+  frame (``open_valid``, ``open_first``, ``open_last``, ``open_tag`` and
+  ``open_drop``) from its step context, so the source needs no counter of
+  its own to place TLAST. Inside, pfc_prbs_gen and pfc_prbs_chk share the
+  leap-ahead network pfc_prbs_step, pfc_crc32 is instantiated once per
+  stream with the beat width as its parameter, pfc_bist_lb quantizes the
+  loopback beats, and pfc_gng makes the noise. pfc_regs holds the
+  configuration registers and gets the statistics from the snapshot
+  registers in pfc_bist, which a read of BIST_STATUS loads.
+
+  The CRC folds a beat in three stages: the beat is registered, partial
+  sums over 64-bit groups of the beat are registered, and their XOR is
+  folded into the register through the constant 32 x 32 matrix of a
+  zero beat. Only that last matrix sits in the feedback loop, so the
+  384-bit LLR beat costs no more in the loop than a 32-bit one. The
+  checker and the ignored-beat counter are padded to the same three
+  stages, which keeps every statistic on one edge.
 
 Events
   Every unit drives a ``pfc_events_t`` with pulses in counter order. The top

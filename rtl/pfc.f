@@ -1,5 +1,6 @@
 rtl/pfc_pkg.sv
 rtl/pfc_dec_pkg.sv
+rtl/pfc_gng_table.sv
 rtl/pfc_ram_sp.sv
 rtl/pfc_ram_1r1w.sv
 rtl/pfc_bank.sv
@@ -29,5 +30,14 @@ rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
 rtl/pfc_tbl.sv
 rtl/pfc_regs.sv
+rtl/pfc_gng_urng.sv
+rtl/pfc_gng_icdf.sv
+rtl/pfc_gng.sv
+rtl/pfc_prbs_step.sv
+rtl/pfc_prbs_gen.sv
+rtl/pfc_prbs_chk.sv
+rtl/pfc_crc32.sv
+rtl/pfc_bist_lb.sv
+rtl/pfc_bist.sv
 rtl/pfc_top.sv
 rtl/pfc_top_layout.sv

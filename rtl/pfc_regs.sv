@@ -78,7 +78,30 @@ module pfc_regs #(
     output logic                 [        PROC_W-1:0] dec_active,
     output logic                 [pfc_pkg::OFS_W-1:0] dec_offset,
     output logic                                      irq,
-    input  pfc_pkg::pfc_events_t                      events
+    input  pfc_pkg::pfc_events_t                      events,
+
+    // Test path
+    output logic              bist_prbs_en,
+    output logic              bist_chk_en,
+    output logic              bist_crc_en,
+    output logic              bist_lb_en,
+    output logic              bist_noise_en,
+    output logic [ 1:0]       bist_prbs_sel,
+    output logic [30:0]       bist_prbs_seed,
+    output logic [15:0]       bist_marker_period,
+    output logic [31:0]       bist_gng_seed,
+    output logic              bist_gng_load,
+    output logic [ 7:0]       bist_lb_k,
+    output logic [15:0]       bist_lb_ksigma,
+    output logic              bist_clear,
+    output logic              bist_snapshot,
+    input  logic              bist_chk_in_frame,
+    input  logic              bist_noise_ready,
+    input  logic [47:0]       bist_snap_bits,
+    input  logic [47:0]       bist_snap_errors,
+    input  logic [47:0]       bist_snap_frames,
+    input  logic [31:0]       bist_snap_ignored,
+    input  logic [ 3:0][31:0] bist_snap_crc
 );
 
   import pfc_pkg::*;
@@ -114,6 +137,25 @@ module pfc_regs #(
   localparam logic [15:0] ADDR_TBL_DATA = 16'h304;
   localparam logic [15:0] ADDR_TBL_COMMIT = 16'h308;
   localparam logic [15:0] ADDR_TBL_STATUS = 16'h30C;
+  localparam logic [15:0] ADDR_BIST_CTRL = 16'h400;
+  localparam logic [15:0] ADDR_BIST_PRBS_SEED = 16'h404;
+  localparam logic [15:0] ADDR_BIST_MARKER = 16'h408;
+  localparam logic [15:0] ADDR_BIST_GNG_SEED = 16'h40C;
+  localparam logic [15:0] ADDR_BIST_LB_K = 16'h410;
+  localparam logic [15:0] ADDR_BIST_LB_KSIGMA = 16'h414;
+  localparam logic [15:0] ADDR_BIST_CLEAR = 16'h418;
+  localparam logic [15:0] ADDR_BIST_STATUS = 16'h41C;
+  localparam logic [15:0] ADDR_BIST_CHK_BITS_LO = 16'h420;
+  localparam logic [15:0] ADDR_BIST_CHK_BITS_HI = 16'h424;
+  localparam logic [15:0] ADDR_BIST_CHK_ERRS_LO = 16'h428;
+  localparam logic [15:0] ADDR_BIST_CHK_ERRS_HI = 16'h42C;
+  localparam logic [15:0] ADDR_BIST_CHK_FRAMES_LO = 16'h430;
+  localparam logic [15:0] ADDR_BIST_CHK_FRAMES_HI = 16'h434;
+  localparam logic [15:0] ADDR_BIST_LB_IGNORED = 16'h438;
+  localparam logic [15:0] ADDR_BIST_CRC_INFO = 16'h440;
+  localparam logic [15:0] ADDR_BIST_CRC_CODED = 16'h444;
+  localparam logic [15:0] ADDR_BIST_CRC_LLR = 16'h448;
+  localparam logic [15:0] ADDR_BIST_CRC_DEC = 16'h44C;
 
   localparam logic [31:0] ID_VALUE = 32'h5046_4543;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -132,6 +174,10 @@ module pfc_regs #(
   localparam int unsigned CNT_INDEX_W = $clog2(NUM_CNT);
   localparam int unsigned ACTIVE_RESET = CFG.num_proc;
   localparam int unsigned OFFSET_RESET = 1;
+  localparam logic [9:0] BIST_CTRL_RESET = 10'h300;
+  localparam logic [30:0] BIST_PRBS_SEED_RESET = 31'h1;
+  localparam logic [31:0] BIST_GNG_SEED_RESET = 32'h1;
+  localparam logic [7:0] BIST_LB_K_RESET = 8'h40;
 
   typedef logic [15:0] axi_addr_t;
 
@@ -269,6 +315,13 @@ module pfc_regs #(
   logic [LEN_W-1:0] desc_len_q[2];
   logic tbl_slot_q;
   logic [15:0] tbl_index_q;
+  logic [9:0] bist_ctrl_q;
+  logic [30:0] bist_prbs_seed_q;
+  logic [15:0] bist_marker_q;
+  logic [31:0] bist_gng_seed_q;
+  logic [7:0] bist_lb_k_q;
+  logic [15:0] bist_lb_ksigma_q;
+  logic bist_gng_load_q;
 
   // WRITE DECODE
   axi_addr_t write_addr;
@@ -292,6 +345,14 @@ module pfc_regs #(
   logic write_tbl_commit;
   logic dec_cfg_ok;
   logic [7:0] new_active;
+  logic bist_cfg_ok;
+  logic write_bist_ctrl;
+  logic write_bist_prbs_seed;
+  logic write_bist_marker;
+  logic write_bist_gng_seed;
+  logic write_bist_lb_k;
+  logic write_bist_lb_ksigma;
+  logic write_bist_clear;
 
   assign write_addr = aw_addr;
   assign write_data = w_beat.data;
@@ -304,6 +365,9 @@ module pfc_regs #(
   assign push_path = write_addr == ADDR_DEC_DESC_PUSH;
   assign pop_path = write_addr == ADDR_DEC_CMPL_POP;
   assign pop_ready = pop_path ? dec_cmpl_ready : enc_cmpl_ready;
+
+  // Test-path settings change only while both paths are held in soft reset.
+  assign bist_cfg_ok = ctrl_q == 2'b11;
 
   assign new_active = write_data[7:0];
   assign dec_cfg_ok = new_active != 8'd0 && 32'(new_active) <= CFG.num_proc;
@@ -324,6 +388,13 @@ module pfc_regs #(
     write_tbl_data = 1'b0;
     write_tbl_commit = 1'b0;
     counter_clear = '0;
+    write_bist_ctrl = 1'b0;
+    write_bist_prbs_seed = 1'b0;
+    write_bist_marker = 1'b0;
+    write_bist_gng_seed = 1'b0;
+    write_bist_lb_k = 1'b0;
+    write_bist_lb_ksigma = 1'b0;
+    write_bist_clear = 1'b0;
     desc_push_valid = 1'b0;
     push_refused = 1'b0;
     cmpl_pop_valid = 1'b0;
@@ -374,6 +445,34 @@ module pfc_regs #(
         ADDR_TBL_COMMIT: begin
           write_tbl_commit = 1'b1;
           write_resp = tbl_error ? RESP_SLVERR : RESP_OKAY;
+        end
+        ADDR_BIST_CTRL: begin
+          write_bist_ctrl = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_PRBS_SEED: begin
+          write_bist_prbs_seed = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_MARKER: begin
+          write_bist_marker = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_GNG_SEED: begin
+          write_bist_gng_seed = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_LB_K: begin
+          write_bist_lb_k = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_LB_KSIGMA: begin
+          write_bist_lb_ksigma = bist_cfg_ok;
+          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
+        end
+        ADDR_BIST_CLEAR: begin
+          write_bist_clear = 1'b1;
+          write_resp = RESP_OKAY;
         end
         default: begin
           if (counter_hit) begin
@@ -453,6 +552,24 @@ module pfc_regs #(
       read_beat.data = {
         8'b0, slot_generation[1], slot_generation[0], 4'b0, slot_locked, slot_valid
       };
+      ADDR_BIST_CTRL: read_beat.data = 32'(bist_ctrl_q);
+      ADDR_BIST_PRBS_SEED: read_beat.data = 32'(bist_prbs_seed_q);
+      ADDR_BIST_MARKER: read_beat.data = 32'(bist_marker_q);
+      ADDR_BIST_GNG_SEED: read_beat.data = bist_gng_seed_q;
+      ADDR_BIST_LB_K: read_beat.data = 32'(bist_lb_k_q);
+      ADDR_BIST_LB_KSIGMA: read_beat.data = 32'(bist_lb_ksigma_q);
+      ADDR_BIST_STATUS: read_beat.data = {30'b0, bist_noise_ready, bist_chk_in_frame};
+      ADDR_BIST_CHK_BITS_LO: read_beat.data = bist_snap_bits[31:0];
+      ADDR_BIST_CHK_BITS_HI: read_beat.data = 32'(bist_snap_bits[47:32]);
+      ADDR_BIST_CHK_ERRS_LO: read_beat.data = bist_snap_errors[31:0];
+      ADDR_BIST_CHK_ERRS_HI: read_beat.data = 32'(bist_snap_errors[47:32]);
+      ADDR_BIST_CHK_FRAMES_LO: read_beat.data = bist_snap_frames[31:0];
+      ADDR_BIST_CHK_FRAMES_HI: read_beat.data = 32'(bist_snap_frames[47:32]);
+      ADDR_BIST_LB_IGNORED: read_beat.data = bist_snap_ignored;
+      ADDR_BIST_CRC_INFO: read_beat.data = bist_snap_crc[0];
+      ADDR_BIST_CRC_CODED: read_beat.data = bist_snap_crc[1];
+      ADDR_BIST_CRC_LLR: read_beat.data = bist_snap_crc[2];
+      ADDR_BIST_CRC_DEC: read_beat.data = bist_snap_crc[3];
       default: begin
         if (read_counter_hit) begin
           read_beat.data = counter_q[read_counter_index];
@@ -462,6 +579,55 @@ module pfc_regs #(
       end
     endcase
   end
+
+  // TEST-PATH REGISTERS
+  // The noise generator reloads one cycle after the write, once the new seed is in place.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bist_ctrl_q <= BIST_CTRL_RESET;
+      bist_prbs_seed_q <= BIST_PRBS_SEED_RESET;
+      bist_marker_q <= '0;
+      bist_gng_seed_q <= BIST_GNG_SEED_RESET;
+      bist_lb_k_q <= BIST_LB_K_RESET;
+      bist_lb_ksigma_q <= '0;
+      bist_gng_load_q <= 1'b0;
+    end else begin
+      if (write_bist_ctrl) begin
+        bist_ctrl_q <= {write_data[9:8], 3'b0, write_data[4:0]};
+      end
+      if (write_bist_prbs_seed) begin
+        bist_prbs_seed_q <= write_data[30:0];
+      end
+      if (write_bist_marker) begin
+        bist_marker_q <= write_data[15:0];
+      end
+      if (write_bist_gng_seed) begin
+        bist_gng_seed_q <= write_data;
+      end
+      if (write_bist_lb_k) begin
+        bist_lb_k_q <= write_data[7:0];
+      end
+      if (write_bist_lb_ksigma) begin
+        bist_lb_ksigma_q <= write_data[15:0];
+      end
+      bist_gng_load_q <= write_bist_ctrl || write_bist_gng_seed;
+    end
+  end
+
+  assign bist_prbs_en = bist_ctrl_q[0];
+  assign bist_chk_en = bist_ctrl_q[1];
+  assign bist_crc_en = bist_ctrl_q[2];
+  assign bist_lb_en = bist_ctrl_q[3];
+  assign bist_noise_en = bist_ctrl_q[4];
+  assign bist_prbs_sel = bist_ctrl_q[9:8];
+  assign bist_prbs_seed = bist_prbs_seed_q;
+  assign bist_marker_period = bist_marker_q;
+  assign bist_gng_seed = bist_gng_seed_q;
+  assign bist_gng_load = bist_gng_load_q;
+  assign bist_lb_k = bist_lb_k_q;
+  assign bist_lb_ksigma = bist_lb_ksigma_q;
+  assign bist_clear = write_bist_clear;
+  assign bist_snapshot = read_exec && ar_addr == ADDR_BIST_STATUS;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -48,6 +48,13 @@ module pfc_sched #(
     input  logic                 s_info_tvalid,
     output logic                 s_info_tready,
 
+    // Open encoder frame toward the PRBS source
+    output logic                      info_open_valid,
+    output logic                      info_open_first,
+    output logic                      info_open_last,
+    output logic [pfc_pkg::TAG_W-1:0] info_open_tag,
+    output logic                      info_open_drop,
+
     // Encoder steps and completions
     output logic enc_step_valid,
     output enc_step_t enc_step,
@@ -256,6 +263,11 @@ module pfc_sched #(
       .s_info_tlast(s_info_tlast),
       .s_info_tvalid(s_info_tvalid),
       .s_info_tready(s_info_tready),
+      .open_valid(info_open_valid),
+      .open_first(info_open_first),
+      .open_last(info_open_last),
+      .open_tag(info_open_tag),
+      .open_drop(info_open_drop),
       .enc_step_valid(enc_step_valid),
       .enc_step(enc_step),
       .enc_step_ready(enc_step_ready),

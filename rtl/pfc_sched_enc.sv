@@ -35,6 +35,13 @@ module pfc_sched_enc #(
     input  logic                 s_info_tvalid,
     output logic                 s_info_tready,
 
+    // Open frame toward the PRBS source
+    output logic open_valid,
+    output logic open_first,
+    output logic open_last,
+    output logic [pfc_pkg::TAG_W-1:0] open_tag,
+    output logic open_drop,
+
     // Steps toward the encoder
     output logic enc_step_valid,
     output enc_step_t enc_step,
@@ -248,6 +255,13 @@ module pfc_sched_enc #(
   assign long_now = beat_bound && !s_info_tlast && ctx.last_data;
   assign last_data_now = ctx_take && !ctx.tail && ctx.last_data;
   assign frame_start = ctx_take && ctx.first;
+
+  // OPEN FRAME
+  assign open_valid = ctx_valid && !ctx.tail && !fill_mode && !srst;
+  assign open_first = ctx.first;
+  assign open_last = ctx.last_data;
+  assign open_tag = ctx.tag;
+  assign open_drop = drop_mode && !srst;
 
   always_comb begin
     new_step = '0;

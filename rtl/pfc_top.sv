@@ -1,4 +1,4 @@
-// Top level of Prehnite-FEC with the encoder path, the decoder path, the scheduler, the tables and the registers.
+// Top level of Prehnite-FEC with the encoder path, the decoder path, the scheduler, the tables, the registers and the test path.
 module pfc_top #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type desc_t = pfc_pkg::pfc_types#(CFG)::desc_t,
@@ -167,6 +167,50 @@ module pfc_top #(
   logic [31:0] dec_frame_corrected;
   logic [31:0] dec_frame_unsat;
 
+  // INTERNAL STREAMS
+  logic [CFG.lanes-1:0] tx_info_tdata;
+  logic tx_info_tuser;
+  logic tx_info_tlast;
+  logic tx_info_tvalid;
+  logic tx_info_tready;
+  logic [2*CFG.lanes-1:0] tx_coded_tdata;
+  logic [pfc_pkg::PK_USER_W-1:0] tx_coded_tuser;
+  logic tx_coded_tlast;
+  logic tx_coded_tvalid;
+  logic tx_coded_tready;
+  logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] rx_llr_tdata;
+  logic [pfc_pkg::PK_USER_W-1:0] rx_llr_tuser;
+  logic rx_llr_tlast;
+  logic rx_llr_tvalid;
+
+  // TEST PATH
+  logic info_open_valid;
+  logic info_open_first;
+  logic info_open_last;
+  logic [pfc_pkg::TAG_W-1:0] info_open_tag;
+  logic info_open_drop;
+  logic bist_prbs_en;
+  logic bist_chk_en;
+  logic bist_crc_en;
+  logic bist_lb_en;
+  logic bist_noise_en;
+  logic [1:0] bist_prbs_sel;
+  logic [30:0] bist_prbs_seed;
+  logic [15:0] bist_marker_period;
+  logic [31:0] bist_gng_seed;
+  logic bist_gng_load;
+  logic [7:0] bist_lb_k;
+  logic [15:0] bist_lb_ksigma;
+  logic bist_clear;
+  logic bist_snapshot;
+  logic bist_chk_in_frame;
+  logic bist_noise_ready;
+  logic [47:0] bist_snap_bits;
+  logic [47:0] bist_snap_errors;
+  logic [47:0] bist_snap_frames;
+  logic [31:0] bist_snap_ignored;
+  logic [3:0][31:0] bist_snap_crc;
+
   // EVENTS
   pfc_pkg::pfc_events_t events;
   pfc_pkg::pfc_events_t sched_events;
@@ -234,7 +278,28 @@ module pfc_top #(
       .dec_active(dec_active),
       .dec_offset(dec_offset),
       .irq(irq),
-      .events(events)
+      .events(events),
+      .bist_prbs_en(bist_prbs_en),
+      .bist_chk_en(bist_chk_en),
+      .bist_crc_en(bist_crc_en),
+      .bist_lb_en(bist_lb_en),
+      .bist_noise_en(bist_noise_en),
+      .bist_prbs_sel(bist_prbs_sel),
+      .bist_prbs_seed(bist_prbs_seed),
+      .bist_marker_period(bist_marker_period),
+      .bist_gng_seed(bist_gng_seed),
+      .bist_gng_load(bist_gng_load),
+      .bist_lb_k(bist_lb_k),
+      .bist_lb_ksigma(bist_lb_ksigma),
+      .bist_clear(bist_clear),
+      .bist_snapshot(bist_snapshot),
+      .bist_chk_in_frame(bist_chk_in_frame),
+      .bist_noise_ready(bist_noise_ready),
+      .bist_snap_bits(bist_snap_bits),
+      .bist_snap_errors(bist_snap_errors),
+      .bist_snap_frames(bist_snap_frames),
+      .bist_snap_ignored(bist_snap_ignored),
+      .bist_snap_crc(bist_snap_crc)
   );
 
   // CODE SLOTS
@@ -294,11 +359,16 @@ module pfc_top #(
       .tbl_rd_slot(rd_slot[RD_SCHED]),
       .tbl_rd_phase(rd_phase[RD_SCHED]),
       .tbl_rd_row(rd_row[RD_SCHED]),
-      .s_info_tdata(s_info_tdata),
-      .s_info_tuser(s_info_tuser),
-      .s_info_tlast(s_info_tlast),
-      .s_info_tvalid(s_info_tvalid),
-      .s_info_tready(s_info_tready),
+      .s_info_tdata(tx_info_tdata),
+      .s_info_tuser(tx_info_tuser),
+      .s_info_tlast(tx_info_tlast),
+      .s_info_tvalid(tx_info_tvalid),
+      .s_info_tready(tx_info_tready),
+      .info_open_valid(info_open_valid),
+      .info_open_first(info_open_first),
+      .info_open_last(info_open_last),
+      .info_open_tag(info_open_tag),
+      .info_open_drop(info_open_drop),
       .enc_step_valid(enc_step_valid),
       .enc_step(enc_step),
       .enc_step_ready(enc_step_ready),
@@ -354,11 +424,11 @@ module pfc_top #(
       .in_ready(code_step_ready),
       .in_step(code_step),
       .code(slot_code),
-      .m_coded_tdata(m_coded_tdata),
-      .m_coded_tuser(m_coded_tuser),
-      .m_coded_tlast(m_coded_tlast),
-      .m_coded_tvalid(m_coded_tvalid),
-      .m_coded_tready(m_coded_tready),
+      .m_coded_tdata(tx_coded_tdata),
+      .m_coded_tuser(tx_coded_tuser),
+      .m_coded_tlast(tx_coded_tlast),
+      .m_coded_tvalid(tx_coded_tvalid),
+      .m_coded_tready(tx_coded_tready),
       .enc_frame_done(enc_frame_done),
       .enc_frame_record(enc_frame_record),
       .enc_frame_term_fail(enc_frame_term_fail)
@@ -371,10 +441,10 @@ module pfc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .srst(dec_srst),
-      .s_llr_tdata(s_llr_tdata),
-      .s_llr_tuser(s_llr_tuser),
-      .s_llr_tlast(s_llr_tlast),
-      .s_llr_tvalid(s_llr_tvalid),
+      .s_llr_tdata(rx_llr_tdata),
+      .s_llr_tuser(rx_llr_tuser),
+      .s_llr_tlast(rx_llr_tlast),
+      .s_llr_tvalid(rx_llr_tvalid),
       .dec_head_valid(dec_head_valid),
       .dec_head(dec_head),
       .dec_head_record(dec_head_record),
@@ -487,6 +557,75 @@ module pfc_top #(
       .dec_frame_corrected(dec_frame_corrected),
       .dec_frame_unsat(dec_frame_unsat),
       .events(dout_events)
+  );
+
+  // TEST PATH
+  pfc_bist #(
+      .CFG(CFG)
+  ) u_bist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enc_srst(enc_srst),
+      .dec_srst(dec_srst),
+      .prbs_en(bist_prbs_en),
+      .chk_en(bist_chk_en),
+      .crc_en(bist_crc_en),
+      .lb_en(bist_lb_en),
+      .noise_en(bist_noise_en),
+      .prbs_sel(bist_prbs_sel),
+      .prbs_seed(bist_prbs_seed),
+      .marker_period(bist_marker_period),
+      .gng_seed(bist_gng_seed),
+      .gng_load(bist_gng_load),
+      .lb_k(bist_lb_k),
+      .lb_ksigma(bist_lb_ksigma),
+      .clear(bist_clear),
+      .snapshot(bist_snapshot),
+      .chk_in_frame(bist_chk_in_frame),
+      .noise_ready(bist_noise_ready),
+      .snap_bits(bist_snap_bits),
+      .snap_errors(bist_snap_errors),
+      .snap_frames(bist_snap_frames),
+      .snap_ignored(bist_snap_ignored),
+      .snap_crc(bist_snap_crc),
+      .open_valid(info_open_valid),
+      .open_first(info_open_first),
+      .open_last(info_open_last),
+      .open_tag(info_open_tag),
+      .open_drop(info_open_drop),
+      .s_info_tdata(s_info_tdata),
+      .s_info_tuser(s_info_tuser),
+      .s_info_tlast(s_info_tlast),
+      .s_info_tvalid(s_info_tvalid),
+      .s_info_tready(s_info_tready),
+      .tx_info_tdata(tx_info_tdata),
+      .tx_info_tuser(tx_info_tuser),
+      .tx_info_tlast(tx_info_tlast),
+      .tx_info_tvalid(tx_info_tvalid),
+      .tx_info_tready(tx_info_tready),
+      .tx_coded_tdata(tx_coded_tdata),
+      .tx_coded_tuser(tx_coded_tuser),
+      .tx_coded_tlast(tx_coded_tlast),
+      .tx_coded_tvalid(tx_coded_tvalid),
+      .tx_coded_tready(tx_coded_tready),
+      .m_coded_tdata(m_coded_tdata),
+      .m_coded_tuser(m_coded_tuser),
+      .m_coded_tlast(m_coded_tlast),
+      .m_coded_tvalid(m_coded_tvalid),
+      .m_coded_tready(m_coded_tready),
+      .s_llr_tdata(s_llr_tdata),
+      .s_llr_tuser(s_llr_tuser),
+      .s_llr_tlast(s_llr_tlast),
+      .s_llr_tvalid(s_llr_tvalid),
+      .rx_llr_tdata(rx_llr_tdata),
+      .rx_llr_tuser(rx_llr_tuser),
+      .rx_llr_tlast(rx_llr_tlast),
+      .rx_llr_tvalid(rx_llr_tvalid),
+      .m_dec_tdata(m_dec_tdata),
+      .m_dec_tuser(m_dec_tuser),
+      .m_dec_tlast(m_dec_tlast),
+      .m_dec_tvalid(m_dec_tvalid),
+      .m_dec_tready(m_dec_tready)
   );
 
   // ASSERTIONS
