@@ -254,8 +254,8 @@ module tb_pfc_bist;
   logic enc_srst = 1'b0;
   logic dec_srst = 1'b0;
   logic prbs_en = 1'b0;
-  logic chk_en = 1'b0;
-  logic crc_en = 1'b0;
+  logic chk_en = 1'b1;
+  logic crc_en = 1'b1;
   logic lb_en = 1'b0;
   logic noise_en = 1'b0;
   logic [1:0] prbs_sel = 2'd3;
@@ -700,14 +700,61 @@ module tb_pfc_bist;
     s_llr_tvalid = 1'b0;
   endtask
 
+  // Checker and signatures enabled straight out of reset
+  task automatic test_after_reset();
+    logic [31:0] empty = 32'h0;
+    m_dec_tvalid = 1'b1;
+    m_dec_tready = 1'b1;
+    m_dec_tdata  = LANES'(32'h5A5A_5A5A);
+    m_dec_tuser  = '0;
+    @(negedge clk);
+    m_dec_tvalid = 1'b0;
+    m_dec_tready = 1'b0;
+    repeat (STAT_DELAY) @(negedge clk);
+    take_snapshot();
+    if (snap_bits !== '0 || snap_frames !== '0 || chk_in_frame) fail("beat before any sof counted");
+    if (snap_crc[0] !== empty || snap_crc[1] !== empty || snap_crc[2] !== empty) begin
+      fail($sformatf("signatures after reset %h %h %h", snap_crc[0], snap_crc[1], snap_crc[2]));
+    end
+    if (snap_crc[3] !== ~crc_bits(32'hFFFF_FFFF, 1024'(LANES'(32'h5A5A_5A5A)), LANES)) begin
+      fail($sformatf("decoded signature after reset %h", snap_crc[3]));
+    end
+    chk_en = 1'b0;
+    crc_en = 1'b0;
+  endtask
+
+  // A soft reset of either path drops loopback beats in flight
+  task automatic test_loopback_flush();
+    for (int path = 0; path < 2; path++) begin
+      @(negedge clk);
+      tx_coded_tvalid = 1'b1;
+      tx_coded_tdata  = '1;
+      @(negedge clk);
+      tx_coded_tvalid = 1'b0;
+      if (path == 0) enc_srst = 1'b1;
+      else dec_srst = 1'b1;
+      repeat (3) begin
+        #1;
+        if (rx_llr_tvalid) fail($sformatf("loopback beat left after soft reset of path %0d", path));
+        @(negedge clk);
+      end
+      enc_srst = 1'b0;
+      dec_srst = 1'b0;
+    end
+  endtask
+
   initial begin
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    test_after_reset();
     test_prbs_step();
     test_loopback_arithmetic();
     for (int sel = 0; sel < 4; sel++) test_source_and_checker(sel);
     test_snapshot_timing();
     test_block_loopback();
+    lb_en = 1'b1;
+    test_loopback_flush();
+    lb_en = 1'b0;
     for (int w = 0; w < NUM_WIDTHS; w++) begin
       wait (crc_done[w]);
       $display("crc width %0d: %0d cases checked", CRC_WIDTHS[w], crc_checked[w]);
