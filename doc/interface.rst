@@ -843,7 +843,9 @@ A frame stays open up to and including its TLAST beat.
   beats had ``err`` set or any compared beat had a differing lane.
 - A ``sof`` beat inside an open frame starts the new frame, and the old one
   is dropped without counting in FRAMES. A decoder soft reset closes the
-  open frame in the same way.
+  open frame in the same way. Decoded out can still transfer one beat at
+  the edge after the one at which DEC_SRST is set, and that beat is counted
+  under the rules above before the frame closes.
 
 A lost frame produces no beats, and an overflowed or short frame ends with
 an ``err`` beat, so none of them charges bit errors to the next frame.

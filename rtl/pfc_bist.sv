@@ -251,16 +251,27 @@ module pfc_bist #(
   );
 
   // PRBS CHECKER
+  // Decoded out can still transfer a beat in the first cycle of a decoder soft reset, so the
+  // checker closes its frame one cycle later to count that beat with its frame.
   logic [47:0] chk_bits;
   logic [47:0] chk_errors;
   logic [47:0] chk_frames;
+  logic dec_srst_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_srst_late <= 1'b0;
+    end else begin
+      dec_srst_late <= dec_srst;
+    end
+  end
 
   pfc_prbs_chk #(
       .CFG(CFG)
   ) u_prbs_chk (
       .clk(clk),
       .rst_n(rst_n),
-      .srst(dec_srst),
+      .srst(dec_srst_late),
       .enable(chk_en),
       .sel(prbs_sel),
       .seed(prbs_seed),

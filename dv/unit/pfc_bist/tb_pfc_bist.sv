@@ -723,6 +723,33 @@ module tb_pfc_bist;
     crc_en = 1'b0;
   endtask
 
+  // A decoded beat transferred in the first cycle of a decoder soft reset is still compared
+  task automatic test_checker_reset_edge();
+    @(negedge clk);
+    chk_en = 1'b1;
+    prbs_sel = 2'd3;
+    prbs_seed = 31'd1;
+    pulse_clear();
+    m_dec_tvalid = 1'b1;
+    m_dec_tready = 1'b1;
+    m_dec_tuser = '0;
+    m_dec_tuser[1] = 1'b1;
+    m_dec_tlast = 1'b0;
+    m_dec_tdata = '0;
+    @(negedge clk);
+    m_dec_tuser[1] = 1'b0;
+    dec_srst = 1'b1;
+    @(negedge clk);
+    m_dec_tvalid = 1'b0;
+    @(negedge clk);
+    dec_srst = 1'b0;
+    repeat (STAT_DELAY + 1) @(negedge clk);
+    take_snapshot();
+    if (snap_bits !== 48'(2 * LANES)) fail($sformatf("reset-edge beat: bits %0d", snap_bits));
+    if (chk_in_frame) fail("frame still open after a decoder soft reset");
+    chk_en = 1'b0;
+  endtask
+
   // A soft reset of either path drops loopback beats in flight
   task automatic test_loopback_flush();
     for (int path = 0; path < 2; path++) begin
@@ -751,6 +778,7 @@ module tb_pfc_bist;
     test_loopback_arithmetic();
     for (int sel = 0; sel < 4; sel++) test_source_and_checker(sel);
     test_snapshot_timing();
+    test_checker_reset_edge();
     test_block_loopback();
     lb_en = 1'b1;
     test_loopback_flush();
