@@ -305,6 +305,13 @@ module pfc_regs #(
   assign read_exec = ar_valid && r_in_ready;
 
   // REGISTERS
+  logic [9:0] bist_ctrl_q;
+  logic [30:0] bist_prbs_seed_q;
+  logic [15:0] bist_marker_q;
+  logic [31:0] bist_gng_seed_q;
+  logic [7:0] bist_lb_k_q;
+  logic [15:0] bist_lb_ksigma_q;
+  logic bist_gng_load_q;
   logic [1:0] ctrl_q;
   logic [PROC_W-1:0] active_q;
   logic [OFS_W-1:0] offset_q;
@@ -315,13 +322,6 @@ module pfc_regs #(
   logic [LEN_W-1:0] desc_len_q[2];
   logic tbl_slot_q;
   logic [15:0] tbl_index_q;
-  logic [9:0] bist_ctrl_q;
-  logic [30:0] bist_prbs_seed_q;
-  logic [15:0] bist_marker_q;
-  logic [31:0] bist_gng_seed_q;
-  logic [7:0] bist_lb_k_q;
-  logic [15:0] bist_lb_ksigma_q;
-  logic bist_gng_load_q;
 
   // WRITE DECODE
   axi_addr_t write_addr;
