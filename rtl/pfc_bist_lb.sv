@@ -100,7 +100,7 @@ module pfc_bist_lb #(
     assert property (@(posedge clk) disable iff (assert_off)
       capture_valid |-> quantized[j] != LLR_W'(1 << (LLR_W - 1)));
   end
-  a_one_beat_per_cycle :
+  a_llr_follows_capture :
   assert property (@(posedge clk) disable iff (assert_off) llr_tvalid |-> $past(capture_valid));
 `endif
 
