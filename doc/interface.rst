@@ -875,7 +875,7 @@ The last three columns give the bytes per beat. The info signature includes
 beats the input takes and drops (long frames, the drop after a soft reset).
 The coded signature includes the zero half 1 of a partial beat. The LLR
 signature includes beats that pfc_rmrx drops or ignores (no descriptor,
-overrun, decoder soft reset). In loopback the coded signature sees every
+overrun, LLR in during a decoder soft reset). In loopback the coded signature sees every
 loopback beat, because ``tx_coded_tready`` is 1.
 
 Loopback
@@ -901,8 +901,12 @@ n = 0 give LLR +4 for b = 0 and -4 for b = 1.
 While NOISE_EN and LB_EN are both set the noise generator advances every
 cycle, whether or not a beat is transferred, so the samples a beat meets
 depend on its cycle. With KSIGMA = 0 the generator gives zero samples, and
-the loopback is then fully determined by the coded beats. Beats in the
-loopback when a soft reset of either path starts are dropped.
+the loopback is then fully determined by the coded beats.
+
+A beat transferred on ``tx_coded`` at edge e is dropped when CTRL.ENC_SRST
+or CTRL.DEC_SRST is 1 in the cycle before edge e or in the cycle before
+edge e + 1. Beats in flight when a soft reset starts are therefore dropped,
+and so is every beat taken while a soft reset is held.
 
 Statistics and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~~~
