@@ -23,6 +23,7 @@ rtl/pfc_dctl.sv
 rtl/pfc_dec_core.sv
 rtl/pfc_time.sv
 rtl/pfc_synd.sv
+rtl/pfc_dout_fifo.sv
 rtl/pfc_dout.sv
 rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_issue.sv

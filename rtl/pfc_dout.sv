@@ -67,7 +67,6 @@ module pfc_dout #(
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned CORR_W = $clog2(2 * LANES + 1);
   localparam int unsigned UNSAT_W = $clog2(LANES + 1);
-  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
   typedef struct packed {
     logic short_frame;
@@ -78,18 +77,19 @@ module pfc_dout #(
     logic ofifo_overflow;
   } flags_t;
 
-  typedef struct packed {
-    logic [LANES-1:0]  data;
-    logic              marker;
-    logic              sof;
-    logic              err;
-    logic              last;
-    logic [WAIT_W-1:0] wait_cycles;
-    logic [TAG_W-1:0]  tag;
-    logic [31:0]       written;      // cycle of the FIFO write
-  } beat_t;
-
   // STAGE REGISTERS
+  logic s0_valid;
+  logic s0_close;
+  logic s0_close_overrun;
+  ctx_t s0_ctx;
+  logic s0_marker;
+  logic [WAIT_W-1:0] s0_wait;
+  lane_bits_t s0_hard_u;
+  lane_bits_t s0_hard_v;
+  lane_bits_t s0_chan_u;
+  lane_bits_t s0_chan_v;
+  flags_t s0_flags;
+
   logic s1_valid;
   logic s1_close;
   logic s1_close_overrun;
@@ -139,17 +139,10 @@ module pfc_dout #(
   logic beats_open_q;  // beats written and no TLAST yet
   logic dropping_q;  // rest of the frame is dropped
 
-  // FIFO AND OUTPUT
-  logic fifo_in_valid;
-  logic fifo_in_ready;
-  beat_t fifo_in_beat;
-  logic fifo_out_valid;
-  logic fifo_out_ready;
-  beat_t fifo_out_beat;
-  logic [LEVEL_W-1:0] fifo_level;
-  logic [LEVEL_W-1:0] level_next;
+  // OUTPUT FIFO
+  logic fifo_write;
+  logic [LEVEL_W-1:0] fifo_held;
   logic room_data;
-  logic [31:0] cycle_q;
 
   // FRAME DECISIONS
   logic frame_match;
@@ -179,30 +172,27 @@ module pfc_dout #(
   logic frame_end;
   logic data_last;
 
-  // STAGE 1: TABLE READ
-  assign rd_slot  = side_ctx.slot;
-  assign rd_phase = side_ctx.phase;
-
+  // STAGE 0: INPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_close <= 1'b0;
+      s0_valid <= 1'b0;
+      s0_close <= 1'b0;
     end else begin
-      s1_valid <= side_valid && !srst;
-      s1_close <= side_close && !srst;
+      s0_valid <= side_valid && !srst;
+      s0_close <= side_close && !srst;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_ctx <= side_ctx;
-    s1_close_overrun <= side_close_overrun;
-    s1_marker <= side_marker;
-    s1_wait <= side_wait;
-    s1_hard_u <= in_hard_u;
-    s1_hard_v <= in_hard_v;
-    s1_chan_u <= side_chan_u;
-    s1_chan_v <= side_chan_v;
-    s1_flags <= '{
+    s0_ctx <= side_ctx;
+    s0_close_overrun <= side_close_overrun;
+    s0_marker <= side_marker;
+    s0_wait <= side_wait;
+    s0_hard_u <= in_hard_u;
+    s0_hard_v <= in_hard_v;
+    s0_chan_u <= side_chan_u;
+    s0_chan_v <= side_chan_v;
+    s0_flags <= '{
         short_frame: side_short,
         long_frame: side_long,
         overrun: side_overrun,
@@ -210,6 +200,32 @@ module pfc_dout #(
         bank_conflict: in_bank_conflict && in_valid,
         ofifo_overflow: 1'b0
     };
+  end
+
+  // STAGE 1: TABLE READ
+  assign rd_slot  = s0_ctx.slot;
+  assign rd_phase = s0_ctx.phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_close <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid && !srst;
+      s1_close <= s0_close && !srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_ctx <= s0_ctx;
+    s1_close_overrun <= s0_close_overrun;
+    s1_marker <= s0_marker;
+    s1_wait <= s0_wait;
+    s1_hard_u <= s0_hard_u;
+    s1_hard_v <= s0_hard_v;
+    s1_chan_u <= s0_chan_u;
+    s1_chan_v <= s0_chan_v;
+    s1_flags <= s0_flags;
   end
 
   // STAGE 2: SYNDROME AND CORRECTED BITS
@@ -277,14 +293,9 @@ module pfc_dout #(
   end
 
   // STAGE 4: FRAME ACCOUNTING AND FIFO WRITE
-  // The count is taken after this cycle's transfers, which is what the write
-  // in the next cycle meets, and it includes the beat held on decoded out.
   // One entry stays free for a closing beat, which therefore always fits,
   // because a frame with beats written cannot see more than depth - 1 held.
-  assign level_next = fifo_level + LEVEL_W'(fifo_in_valid && fifo_in_ready) -
-      LEVEL_W'(fifo_out_valid && fifo_out_ready) +
-      LEVEL_W'(fifo_out_ready ? fifo_out_valid : m_dec_tvalid);
-  assign room_data = (level_next + LEVEL_W'(2)) <= LEVEL_W'(DEPTH);
+  assign room_data = (fifo_held + LEVEL_W'(2)) <= LEVEL_W'(DEPTH);
 
   // Closes
   // A close carried on a frame's first step ends the frame before it. It is
@@ -387,25 +398,7 @@ module pfc_dout #(
     end
   end
 
-  // FIFO write register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_in_valid <= 1'b0;
-    end else begin
-      fifo_in_valid <= (write_data || write_close) && !srst;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fifo_in_beat.data <= write_data ? s3_hard_u : '0;
-    fifo_in_beat.marker <= write_data && s3_marker;
-    fifo_in_beat.sof <= write_data && s3_ctx.first;
-    fifo_in_beat.err <= write_close || (data_last && event_flags.short_frame);
-    fifo_in_beat.last <= write_close || data_last;
-    fifo_in_beat.wait_cycles <= write_data ? s3_wait : '0;
-    fifo_in_beat.tag <= event_tag;
-    fifo_in_beat.written <= cycle_q + 32'd1;
-  end
+  assign fifo_write = (write_data || write_close) && !srst;
 
   // Completion and events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -445,62 +438,27 @@ module pfc_dout #(
   end
 
   // OUTPUT FIFO
-  pfc_fifo #(
-      .DEPTH (DEPTH),
-      .data_t(beat_t)
+  pfc_dout_fifo #(
+      .CFG(CFG)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (srst),
-      .in_valid (fifo_in_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_beat),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_out_ready),
-      .out_data (fifo_out_beat),
-      .level    (fifo_level)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (srst),
+      .write       (fifo_write),
+      .write_data  (write_data ? s3_hard_u : '0),
+      .write_marker(write_data && s3_marker),
+      .write_sof   (write_data && s3_ctx.first),
+      .write_err   (write_close || (data_last && event_flags.short_frame)),
+      .write_last  (write_close || data_last),
+      .write_wait  (write_data ? s3_wait : '0),
+      .write_tag   (event_tag),
+      .held        (fifo_held),
+      .m_dec_tdata (m_dec_tdata),
+      .m_dec_tuser (m_dec_tuser),
+      .m_dec_tlast (m_dec_tlast),
+      .m_dec_tvalid(m_dec_tvalid),
+      .m_dec_tready(m_dec_tready)
   );
-
-  // DECODED OUT
-  // The wait is fixed when the beat is first offered, since TUSER must hold
-  // while TVALID waits for TREADY.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_q <= '0;
-    end else begin
-      cycle_q <= cycle_q + 32'd1;
-    end
-  end
-
-  assign fifo_out_ready = !m_dec_tvalid || m_dec_tready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_dec_tvalid <= 1'b0;
-    end else if (srst) begin
-      m_dec_tvalid <= 1'b0;
-    end else if (fifo_out_ready) begin
-      m_dec_tvalid <= fifo_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fifo_out_ready && fifo_out_valid) begin
-      logic [31:0] extra;
-      logic [32:0] total;
-      extra = cycle_q - fifo_out_beat.written - 32'd1;
-      total = 33'(extra) + 33'(fifo_out_beat.wait_cycles);
-      m_dec_tdata <= fifo_out_beat.data;
-      m_dec_tlast <= fifo_out_beat.last;
-      m_dec_tuser <= {
-        fifo_out_beat.tag,
-        (total > 33'(WAIT_MAX)) ? WAIT_MAX : WAIT_W'(total),
-        fifo_out_beat.err,
-        fifo_out_beat.sof,
-        fifo_out_beat.marker
-      };
-    end
-  end
 
   // ASSERTIONS
   a_side_aligned :
@@ -511,21 +469,18 @@ module pfc_dout #(
   assert property (@(posedge clk) disable iff (!rst_n || srst) synd_valid == s2_valid)
   else $error("pfc_dout: syndrome out of step");
 
-  a_fifo_room :
-  // A write in the first cycle of a soft reset meets the clear and is dropped with it.
-  assert property (@(posedge clk) disable iff (!rst_n || srst) fifo_in_valid |-> fifo_in_ready)
-  else $error("pfc_dout: write into a full output FIFO");
-
   a_close_carried :
   assert property (@(posedge clk) disable iff (!rst_n) side_close && side_valid |-> side_ctx.first)
   else $error("pfc_dout: close carried on a step that does not start a frame");
 
-  a_dec_hold :
+  a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
-      m_dec_tvalid && !m_dec_tready |=> m_dec_tvalid && $stable(
-      {m_dec_tdata, m_dec_tuser, m_dec_tlast}
-  ))
-  else $error("pfc_dout: decoded beat changed while stalled");
+      fifo_write && write_data |-> fifo_held + LEVEL_W'(1) < LEVEL_W'(DEPTH))
+  else $error("pfc_dout: data step written into the closing-beat entry");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) srst |-> !m_dec_tvalid)
+  else $error("pfc_dout: output in soft reset");
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

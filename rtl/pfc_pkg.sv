@@ -154,7 +154,7 @@ package pfc_pkg;
   localparam int unsigned L_HEAD = 4;   // head entry to processor 0
   localparam int unsigned P_PROC = 6;   // processor delay beyond m_max
   localparam int unsigned L_TAIL = 4;   // last processor to FIFO write
-  localparam int unsigned D_OUT = 2;    // FIFO write to decoded beat
+  localparam int unsigned D_OUT = 3;    // FIFO write to decoded beat
   localparam int unsigned LAT_ENC = 4;  // info beat to coded beat
 
   // Only num_proc and m_max set the latency.

@@ -19,6 +19,7 @@ module tb_pfc_dout;
   localparam int unsigned DEPTH = CFG.out_fifo_depth;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned HISTORY = 4096;
+  localparam int STALLS[3] = '{1, 10, 100};
 
   typedef pfc_types#(CFG)::ctx_t ctx_t;
   typedef pfc_types#(CFG)::lane_bits_t lane_bits_t;
@@ -425,6 +426,11 @@ module tb_pfc_dout;
   int close_pending;
   int done_ptr;
   int sink_pct;
+  int stall_len;  // nonzero: the sink stalls for exactly this many cycles at a time
+  int stall_left;
+  int gap_left;
+  int last_take;
+  int stalls_seen;
   int offered_since;
   int got_beats;
   int got_overflow;
@@ -584,12 +590,14 @@ module tb_pfc_dout;
                             b.marker, wait_exp, b.tag, m_dec_tdata, m_dec_tlast, m_dec_tuser[2:0],
                             m_dec_tuser[14:3], m_dec_tuser[30:15]));
           end
-          if (!b.close && offered_since < b.nominal) begin
-            error($sformatf("beat %0d offered in cycle %0d before its nominal cycle %0d", got_beats,
-                            offered_since, b.nominal));
+          // A beat is first offered at its fall-through cycle or right after the beat ahead of it.
+          if (offered_since != (b.nominal > last_take + 1 ? b.nominal : last_take + 1)) begin
+            error($sformatf("beat %0d first offered in cycle %0d, nominal %0d, previous take %0d",
+                            got_beats, offered_since, b.nominal, last_take));
           end
         end
         taken++;
+        last_take = cycle;
         offered_since = -1;
       end
 
@@ -625,7 +633,20 @@ module tb_pfc_dout;
 
     // Inputs for the next cycle
     cycle <= cycle + 1;
-    m_dec_tready <= ($urandom_range(99) < sink_pct);
+    if (stall_len == 0) begin
+      m_dec_tready <= ($urandom_range(99) < sink_pct);
+    end else if (stall_left > 0) begin
+      m_dec_tready <= 1'b0;
+      stall_left = stall_left - 1;
+    end else if (gap_left > 0) begin
+      m_dec_tready <= 1'b1;
+      gap_left = gap_left - 1;
+    end else begin
+      m_dec_tready <= 1'b0;
+      stall_left = stall_len - 1;
+      gap_left = $urandom_range(3 * stall_len + 20);
+      stalls_seen++;
+    end
     in_valid <= 1'b0;
     side_valid <= 1'b0;
     side_close <= 1'b0;
@@ -677,6 +698,9 @@ module tb_pfc_dout;
     got_beats = 0;
     got_overflow = 0;
     offered_since = -1;
+    last_take = -100;
+    stall_left = 0;
+    gap_left = $urandom_range(20);
     sink_pct = sink;
     exp_corrected_total = 0;
     got_corrected_total = 0;
@@ -687,6 +711,7 @@ module tb_pfc_dout;
   task automatic finish(string name);
     while (cycle < items[$].cycle + 40) @(posedge clk);
     sink_pct = 100;
+    stall_len = 0;
     repeat (int'(DEPTH) * 4 + 40) @(posedge clk);
     if (beats_exp.size() != 0) error($sformatf("%0d decoded beats missing", beats_exp.size()));
     if (done_ptr != done_exp.size()) begin
@@ -743,6 +768,7 @@ module tb_pfc_dout;
     void'($urandom(seed));
     errors = 0;
     sink_pct = 100;
+    stall_len = 0;
     item_ptr = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -752,6 +778,17 @@ module tb_pfc_dout;
     run_scenario("errors", 80, 30, 100);
     run_scenario("throttled", 120, 20, 45);
     run_scenario("stalled", 80, 20, 10);
+
+    // Sink stalls of fixed length at many phases against the frames
+    foreach (STALLS[i]) begin
+      stall_len = STALLS[i];
+      stalls_seen = 0;
+      run_scenario($sformatf("stall_%0d", STALLS[i]), 150, 10, 100);
+      if (stalls_seen < 5) error($sformatf("only %0d stalls of %0d cycles", stalls_seen, STALLS[i]));
+      if (STALLS[i] >= int'(DEPTH) && got_overflow == 0) begin
+        error($sformatf("no overflow under stalls of %0d cycles", STALLS[i]));
+      end
+    end
     // A residual error in one frame leaves no unsatisfied check in the next
     dr8_mode = 1'b1;
     run_scenario("residual_then_clean", 2, 0, 100);
