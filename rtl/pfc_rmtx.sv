@@ -84,6 +84,10 @@ module pfc_rmtx #(
   logic  beat_partial;
   half_t beat_low;
   half_t beat_high;
+  logic  skid_valid;  // beat packed while coded out stalled
+  logic  skid_partial;
+  half_t skid_low;
+  half_t skid_high;
 
   logic  beat_free;
   logic  beat_taken;
@@ -94,10 +98,11 @@ module pfc_rmtx #(
   half_t next_high;
 
   // HANDSHAKES
+  // The packer sees only the skid flag, so coded TREADY stops at the two beat registers.
   assign beat_free = !beat_valid || m_coded_tready;
-  assign in_ready = !srst && beat_free;
+  assign in_ready = !srst && !skid_valid;
   assign take = in_valid && in_ready;
-  assign flush = !srst && beat_free && !in_valid && hold_valid;
+  assign flush = !srst && !skid_valid && !in_valid && hold_valid;
   assign load_beat = (take && (hold_valid || send_code)) || flush;
   assign beat_taken = m_coded_tvalid && m_coded_tready;
 
@@ -116,13 +121,17 @@ module pfc_rmtx #(
     if (!rst_n) begin
       hold_valid <= 1'b0;
       beat_valid <= 1'b0;
+      skid_valid <= 1'b0;
     end else if (srst) begin
       hold_valid <= 1'b0;
       beat_valid <= 1'b0;
+      skid_valid <= 1'b0;
     end else begin
       if (take) hold_valid <= hold_valid ? send_code : !send_code;
       else if (flush) hold_valid <= 1'b0;
-      if (beat_free) beat_valid <= load_beat;
+      if (beat_free) beat_valid <= load_beat || skid_valid;
+      if (beat_free) skid_valid <= 1'b0;
+      else if (load_beat) skid_valid <= 1'b1;
     end
   end
 
@@ -140,6 +149,18 @@ module pfc_rmtx #(
       beat_low <= next_low;
       beat_high <= next_high;
       beat_partial <= !take;
+    end else if (beat_free && skid_valid) begin
+      beat_low <= skid_low;
+      beat_high <= skid_high;
+      beat_partial <= skid_partial;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!beat_free && load_beat) begin
+      skid_low <= next_low;
+      skid_high <= next_high;
+      skid_partial <= !take;
     end
   end
 
@@ -159,17 +180,44 @@ module pfc_rmtx #(
   end
 
   // FRAME COMPLETIONS
+  // The taken beat is registered before it reaches the queue counters. An
+  // entry that meets an empty queue is passed straight through, so a record
+  // still completes in the cycle after its last beat is taken.
   done_t [  DONE_DEPTH-1:0] done_entry;
   logic  [  DONE_PTR_W-1:0] done_write;
   logic  [  DONE_PTR_W-1:0] done_read;
   logic  [DONE_COUNT_W-1:0] done_count;
+  logic                     taken_low_eof;
+  logic                     taken_high_eof;
+  done_t                    taken_low;
+  done_t                    taken_high;
   logic                     push_low;
   logic                     push_high;
   logic                     pop;
+  done_t                    done_head;
 
-  assign push_low = beat_taken && beat_low.eof;
-  assign push_high = beat_taken && beat_high.eof;
-  assign pop = done_count != '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_low_eof  <= 1'b0;
+      taken_high_eof <= 1'b0;
+    end else begin
+      taken_low_eof  <= beat_taken && beat_low.eof;
+      taken_high_eof <= beat_taken && beat_high.eof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_taken) begin
+      taken_low.record <= beat_low.record;
+      taken_low.term_fail <= beat_low.term_fail;
+      taken_high.record <= beat_high.record;
+      taken_high.term_fail <= beat_high.term_fail;
+    end
+  end
+
+  assign push_low = taken_low_eof && !srst;
+  assign push_high = taken_high_eof && !srst;
+  assign pop = (done_count != '0) || push_low || push_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,18 +238,22 @@ module pfc_rmtx #(
 
   always_ff @(posedge clk) begin
     if (push_low) begin
-      done_entry[done_write].record <= beat_low.record;
-      done_entry[done_write].term_fail <= beat_low.term_fail;
+      done_entry[done_write] <= taken_low;
     end
     if (push_high) begin
-      done_entry[done_write+DONE_PTR_W'(push_low)].record <= beat_high.record;
-      done_entry[done_write+DONE_PTR_W'(push_low)].term_fail <= beat_high.term_fail;
+      done_entry[done_write+DONE_PTR_W'(push_low)] <= taken_high;
     end
   end
 
+  always_comb begin
+    if (done_count != '0) done_head = done_entry[done_read];
+    else if (push_low) done_head = taken_low;
+    else done_head = taken_high;
+  end
+
   assign enc_frame_done = pop && !srst;
-  assign enc_frame_record = done_entry[done_read].record;
-  assign enc_frame_term_fail = done_entry[done_read].term_fail;
+  assign enc_frame_record = done_head.record;
+  assign enc_frame_term_fail = done_head.term_fail;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -235,12 +287,16 @@ module pfc_rmtx #(
   else $error("pfc_rmtx: transfer offered in soft reset");
 
   a_step_per_cycle :
-  assert property (@(posedge clk) disable iff (assert_off) !srst && m_coded_tready |-> in_ready)
-  else $error("pfc_rmtx: step refused while coded TREADY is high");
+  assert property (@(posedge clk) disable iff (assert_off_srst) m_coded_tready |=> in_ready)
+  else $error("pfc_rmtx: step refused after coded TREADY was high");
+
+  a_skid_only_stalled :
+  assert property (@(posedge clk) disable iff (assert_off_srst) skid_valid |-> beat_valid)
+  else $error("pfc_rmtx: skid entry ahead of the port beat");
 
   a_flush_when_idle :
   assert property (@(posedge clk) disable iff (assert_off_srst)
-      hold_valid && beat_free && !in_valid |=> m_coded_tvalid && m_coded_tuser[0])
+      hold_valid && beat_free && !skid_valid && !in_valid |=> m_coded_tvalid && m_coded_tuser[0])
   else $error("pfc_rmtx: half-filled beat not flushed while idle");
 
   a_tlast_is_eof :

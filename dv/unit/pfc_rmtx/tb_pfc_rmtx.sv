@@ -219,9 +219,13 @@ module tb_pfc_rmtx;
   int count_two_ends;
   int resets;
   bit first_after_reset;
+  longint offered_since = -1;
+  longint last_take = -10;
+  longint last_done = -10;
+  int latencies_checked;
 
   task automatic run_cycle();
-    bit beat_free;
+    bit packer_free;
     @(posedge clk);
     cycle++;
     if (cycle > longint'(max_cycles))
@@ -235,16 +239,18 @@ module tb_pfc_rmtx;
       $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, step refused right after reset", seed, cycle);
     first_after_reset = 1'b0;
 
-    beat_free = !m_coded_tvalid || m_coded_tready;
-    if (!srst && in_valid && beat_free && !in_ready)
-      $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, step refused with the output free", seed, cycle);
+    // A step is refused only while a second packed beat waits behind the port beat.
+    packer_free = expected_beat.size() < 2;
+    if (rst_n && !srst && in_ready != packer_free)
+      $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, ready %b with %0d beats waiting", seed, cycle,
+             in_ready, expected_beat.size());
 
     // Expected beats, in the order the spec forms them
     if (rst_n && in_valid && in_ready) begin
       void'(pending.pop_front());
       model_step(in_step, cycle);
       steps_sent++;
-    end else if (rst_n && !srst && !in_valid && model_hold_valid && beat_free) begin
+    end else if (rst_n && !srst && !in_valid && model_hold_valid && packer_free) begin
       expected_beat.push_back(make_beat(model_hold, half_t'(0), 1'b1, cycle));
       model_hold_valid = 1'b0;
     end
@@ -259,6 +265,21 @@ module tb_pfc_rmtx;
           cycle,
           expected_beat[0].cycle
       );
+
+    // Every beat is first offered in the cycle after it is formed, or right
+    // after the beat ahead of it is taken.
+    if (m_coded_tvalid && offered_since < 0) begin
+      longint due;
+      offered_since = cycle;
+      if (expected_beat.size() != 0) begin
+        due = expected_beat[0].cycle + 1;
+        if (last_take + 1 > due) due = last_take + 1;
+        if (cycle != due)
+          $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, beat formed at %0d first offered, expected %0d",
+                 seed, cycle, expected_beat[0].cycle, due);
+        latencies_checked++;
+      end
+    end
 
     if (m_coded_tvalid && m_coded_tready) begin
       beat_t beat;
@@ -290,6 +311,8 @@ module tb_pfc_rmtx;
       end
       count_two_ends += int'(beat.tuser[4:3] == 2'b11);
       beats_checked++;
+      last_take = cycle;
+      offered_since = -1;
     end
 
     if (enc_frame_done) begin
@@ -297,6 +320,10 @@ module tb_pfc_rmtx;
       if (expected_done.size() == 0)
         $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, unexpected frame completion", seed, cycle);
       done = expected_done.pop_front();
+      if (cycle != ((done.cycle + 1 > last_done + 1) ? done.cycle + 1 : last_done + 1))
+        $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, completion of the beat taken at %0d, previous at %0d",
+               seed, cycle, done.cycle, last_done);
+      last_done = cycle;
       if (enc_frame_record !== done.record || enc_frame_term_fail !== done.term_fail)
         $fatal(
             1,
@@ -351,6 +378,7 @@ module tb_pfc_rmtx;
     expected_beat.delete();
     expected_done.delete();
     model_hold_valid = 1'b0;
+    offered_since = -1;
     add_frame(1'b0);
     in_valid <= 1'b1;
     in_step  <= pending[0];
@@ -418,8 +446,9 @@ module tb_pfc_rmtx;
         || count_straddle == 0 || resets == 0)
       $fatal(1, "tb_pfc_rmtx: seed %0d, a packing case was not reached", seed);
     $display(
-        "tb_pfc_rmtx: %0d steps, %0d beats, %0d partial, %0d frames, %0d beats with two frame ends, %0d resets",
-        steps_sent, beats_checked, count_partial, frames_done, count_two_ends, resets);
+        "tb_pfc_rmtx: %0d steps, %0d beats, %0d partial, %0d frames, %0d beats with two frame ends, %0d resets, %0d first offers timed",
+        steps_sent, beats_checked, count_partial, frames_done, count_two_ends, resets,
+        latencies_checked);
     $display("PASS tb_pfc_rmtx");
     $finish;
   end
