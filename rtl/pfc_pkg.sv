@@ -155,7 +155,7 @@ package pfc_pkg;
   localparam int unsigned P_PROC = 6;   // processor delay beyond m_max
   localparam int unsigned L_TAIL = 4;   // last processor to FIFO write
   localparam int unsigned D_OUT = 3;    // FIFO write to decoded beat
-  localparam int unsigned LAT_ENC = 4;  // info beat to coded beat
+  localparam int unsigned LAT_ENC = 5;  // info beat to coded beat
 
   // Only num_proc and m_max set the latency.
   // verilator lint_off UNUSEDSIGNAL

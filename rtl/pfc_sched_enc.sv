@@ -94,6 +94,13 @@ module pfc_sched_enc #(
   logic drop_mode;  // beats are discarded up to and including TLAST
   logic mid_frame;  // the last beat taken was not a TLAST
 
+  // INPUT REGISTER
+  logic beat_valid;  // beat taken last cycle, bound to the current step
+  logic [CFG.lanes-1:0] beat_data;
+  logic beat_user;
+  logic beat_last;
+  logic ready_next;  // the step after this cycle takes a beat
+
   // OUTPUT BUFFER
   logic out_valid;
   enc_step_t out_step;
@@ -109,6 +116,7 @@ module pfc_sched_enc #(
   logic issue_ok;
   logic need_beat;
   logic beat_bound;
+  logic drop_now;
   logic beat;
   logic short_now;
   logic long_now;
@@ -235,25 +243,55 @@ module pfc_sched_enc #(
   end
 
   // STEP ISSUE
-  // Ready toward the source depends only on registered state, so coded-out backpressure has no
-  // combinational path back to the information input.
+  // A beat is taken into the input register and bound in the next cycle, so
+  // info TVALID never reaches the step counter. TREADY is raised only when
+  // the step after this cycle is a data step of an open frame, which keeps
+  // beats from being taken ahead of their descriptor or in a tail.
   assign issue_ok = ctx_valid && !skid_valid && !srst;
   assign need_beat = !ctx.tail && !fill_mode;
-  assign s_info_tready = !srst && (drop_mode || (issue_ok && need_beat));
-  assign beat = s_info_tvalid && s_info_tready;
-  assign beat_bound = beat && !drop_mode;
-  assign ctx_take = issue_ok && (!need_beat || (s_info_tvalid && !drop_mode));
+  assign beat_bound = issue_ok && need_beat && beat_valid;
+  assign ctx_take = issue_ok && (!need_beat || beat_valid);
 
-  assign short_now = beat_bound && s_info_tlast && !ctx.last_data;
-  assign long_now = beat_bound && !s_info_tlast && ctx.last_data;
+  assign short_now = beat_bound && beat_last && !ctx.last_data;
+  assign long_now = beat_bound && !beat_last && ctx.last_data;
   assign last_data_now = ctx_take && !ctx.tail && ctx.last_data;
   assign frame_start = ctx_take && ctx.first;
 
   always_comb begin
+    if (!ctx_take) ready_next = ctx_valid ? need_beat : row_valid;
+    else if (ctx.last) ready_next = row_valid;
+    else if (ctx.last_data || ctx.tail) ready_next = 1'b0;
+    else ready_next = !fill_mode && !short_now;
+  end
+
+  assign drop_now = drop_mode || long_now;
+  assign s_info_tready = !srst && (drop_now || (ready_next && (!beat_valid || beat_bound)));
+  assign beat = s_info_tvalid && s_info_tready;
+
+  always_comb begin
     new_step = '0;
     new_step.ctx = ctx;
-    new_step.marker = beat_bound && s_info_tuser;
-    new_step.u = beat_bound ? s_info_tdata : '0;
+    new_step.marker = beat_bound && beat_user;
+    new_step.u = beat_bound ? beat_data : '0;
+  end
+
+  // INPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else if (srst) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= (beat && !drop_now) || (beat_valid && !beat_bound);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat && !drop_now) begin
+      beat_data <= s_info_tdata;
+      beat_user <= s_info_tuser;
+      beat_last <= s_info_tlast;
+    end
   end
 
   // BINDING STATE
@@ -276,10 +314,10 @@ module pfc_sched_enc #(
         fill_mode <= 1'b1;
       end
 
-      if (long_now) begin
-        drop_mode <= 1'b1;
-      end else if (beat && drop_mode && s_info_tlast) begin
+      if (beat && drop_now && s_info_tlast) begin
         drop_mode <= 1'b0;
+      end else if (long_now) begin
+        drop_mode <= 1'b1;
       end
     end
   end
@@ -345,6 +383,12 @@ module pfc_sched_enc #(
     row_advance |-> ctx_end_phase == row_end_phase);
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (assert_off) srst |-> !s_info_tready);
+  a_beat_meets_data_step :
+  assert property (@(posedge clk) disable iff (assert_off || srst)
+    beat_valid |-> ctx_valid && need_beat);
+  a_no_beat_in_tail :
+  assert property (@(posedge clk) disable iff (assert_off || srst)
+    s_info_tready && !drop_now |=> ctx_valid && !ctx.tail && !fill_mode);
   a_single_flag :
   assert property (@(posedge clk) disable iff (assert_off) !(short_now && long_now));
 `endif

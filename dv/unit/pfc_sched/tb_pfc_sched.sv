@@ -270,6 +270,9 @@ module tb_pfc_sched #(
   // latency check
   bit expect_beat_step;
   beat_t expect_beat;
+  bit bound_beat_step;  // beat taken last cycle with the step output free
+  int start_window = -1;  // frame whose first beat is taken and whose first step is not yet shown
+  beat_t bound_beat;
 
   // event counts
   int ev_enc_frames;
@@ -473,6 +476,7 @@ module tb_pfc_sched #(
       enc_bind_index = 0;
     end
     if (enc_bind_next >= enc_frames.size()) fail("info beat taken with no open descriptor");
+    if (!enc_frames[enc_bind_next].started) start_window = enc_bind_next;
     enc_frames[enc_bind_next].started = 1;
     enc_frames[enc_bind_next].beats.push_back({b.user, b.data});
     if (b.last && enc_bind_index < int'(enc_frames[enc_bind_next].d.length) - 1) begin
@@ -544,6 +548,7 @@ module tb_pfc_sched #(
     end
 
     if (step_index == 0) enc_frames[enc_step_next].record = got.ctx.record;
+    if (step_index == 0 && start_window == enc_step_next) start_window = -1;
     if (got !== exp) begin
       fail($sformatf("step %0d of tag %h: expected %h got %h", step_index, f.d.tag, exp, got));
     end
@@ -599,6 +604,8 @@ module tb_pfc_sched #(
       enc_step_next = enc_frames.size();
       step_active = 0;
       expect_beat_step = 0;
+      bound_beat_step = 0;
+      start_window = -1;
       enc_accept_floor = enc_frames.size();
     end
     chain_open[path] = 0;
@@ -620,8 +627,10 @@ module tb_pfc_sched #(
     if (int'(dec_desc_level) != dec_queue.size()) begin
       fail($sformatf("dec_desc_level %0d, expected %0d", dec_desc_level, dec_queue.size()));
     end
+    // A frame starts when its first step is issued, which is between the
+    // handshake of its first beat and the step leaving toward the encoder.
     level = int'(enc_desc_level);
-    if (level != unstarted(0)) begin
+    if (level != unstarted(0) && !(start_window >= 0 && level == unstarted(0) + 1)) begin
       fail($sformatf("enc_desc_level %0d, expected %0d", level, unstarted(0)));
     end
     for (int s = 0; s < 2; s++) begin
@@ -632,7 +641,7 @@ module tb_pfc_sched #(
     if (expect_beat_step) begin
       if (!enc_step_valid || enc_step.u !== expect_beat.data ||
           enc_step.marker !== expect_beat.user || enc_step.ctx.tail) begin
-        fail("step not presented one cycle after its info handshake");
+        fail("step not presented two cycles after its info handshake");
       end
       expect_beat_step = 0;
     end
@@ -702,6 +711,12 @@ module tb_pfc_sched #(
       desc_push_path = path;
       desc_push = d;
       #1;
+      // The queue still counts a frame whose first beat is taken until its first step is issued.
+      if (exp_ok && !path && start_window >= 0 &&
+          unstarted(0) == int'(CFG.enc_desc_depth) - 1 && desc_push_ok === 1'b0) begin
+        exp_ok = 0;
+        full = 1;
+      end
       if (desc_push_ok !== exp_ok) begin
         fail($sformatf("push path %0d desc %h: ok %0b, expected %0b", path, d, desc_push_ok, exp_ok
              ));
@@ -818,13 +833,19 @@ module tb_pfc_sched #(
     if (enc_step_valid && enc_step_ready) begin
       check_step(enc_step);
     end
+    // A beat is bound in the cycle after its handshake and shown one cycle later.
+    if (bound_beat_step) begin
+      expect_beat_step = out_free;
+      expect_beat = bound_beat;
+      bound_beat_step = 0;
+    end
     if (s_info_tvalid && s_info_tready) begin
       beat_t b;
       b = info_list.pop_front();
       info_presented = 0;
       if (!enc_bind_drop) begin
-        expect_beat_step = out_free;
-        expect_beat = b;
+        bound_beat_step = out_free;
+        bound_beat = b;
       end
       bind_beat(b);
     end
