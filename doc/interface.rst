@@ -197,9 +197,16 @@ Information in
 
 One beat is one step: bit l of TDATA is u of lane l. TUSER bit 0 marks the
 step as carrying a timing marker. TLAST marks the frame's last information
-step. The encoder takes a beat only while an encoder descriptor is open and
-the path is out of reset, so TREADY is low with no descriptor, during tail
-steps and while coded out is stalled.
+step.
+
+A beat is taken only for a data step of an open encoder descriptor, and it
+is bound to that step in the cycle after its handshake. TREADY is raised in
+a cycle only when the step the encoder issues in the next cycle is such a
+data step and the path is out of reset. It does not depend on TVALID. TREADY
+is therefore low with no open descriptor, during tail steps and the zero
+steps of a short frame, in soft reset, and from a few cycles after coded out
+stalls. With TVALID and coded TREADY held high, beats are taken one per
+cycle, and the only idle cycles are the tail steps.
 
 The data of a frame starts with the first beat after the previous frame's
 TLAST (or after a hard reset). If TLAST comes before the descriptor length,
@@ -268,8 +275,12 @@ has TLAST and err set, TDATA zero and marker and sof clear, and its wait
 field is not defined. It carries no decoded step. A frame cut short by an
 overrun follows the short-frame rules of "Binding LLR frames".
 
-The output FIFO counts every step written and not yet taken at decoded out,
-including the D_OUT stages. A data step is written only while fewer than
+The output FIFO counts every beat written and not yet taken at decoded out,
+wherever it waits inside the block (FIFO storage or the D_OUT stages). In
+cycle c it holds the beats written before c that were not taken before c. A
+beat taken in cycle c therefore still counts in c, and the wait of a beat
+keeps counting until it is first offered, whichever stage it waits in. A
+data step is written only while fewer than
 out_fifo_depth - 1 entries are held, because one entry is kept for a
 closing beat. When a data step finds no room, it and the rest of its frame
 are dropped, and the closing beat is written in the first cycle in which
@@ -608,8 +619,8 @@ D_RX         5       beat taken to head entry, for a step with s(k) = a(k)
 L_HEAD       4       head entry to processor 0 input
 P_PROC       6       processor delay beyond m_max
 L_TAIL       4       last processor output to FIFO write
-D_OUT        2       FIFO write to decoded-out beat with the sink ready
-LAT_ENC      4       encoder latency
+D_OUT        3       FIFO write to decoded-out beat with the sink ready
+LAT_ENC      5       encoder latency
 ===========  ======  ====================================================
 
 At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles. L and every marker's
@@ -617,7 +628,7 @@ delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
-handshake when coded TREADY is high. A partial beat is flushed one cycle
+handshake when coded TREADY has been high since that handshake. A partial beat is flushed one cycle
 later than a full one, because the packer must first see that no next step
 is ready, so it leaves LAT_ENC + 1 cycles after the handshake of the step
 whose half it holds. An encoder record completes in the cycle after the beat

@@ -33,6 +33,7 @@ module pfc_dout_fifo #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
   localparam int unsigned STAMP_W = 32;
   localparam int unsigned PORT_ENTRIES = 3;  // output register and two skid entries
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
@@ -101,8 +102,8 @@ module pfc_dout_fifo #(
       stored_q <= '0;
       read_pending_q <= 1'b0;
     end else begin
-      if (ram_write) write_ptr_q <= write_ptr_q + ADDR_W'(1);
-      if (ram_read) read_ptr_q <= read_ptr_q + ADDR_W'(1);
+      if (ram_write) write_ptr_q <= (write_ptr_q == LAST_ADDR) ? '0 : write_ptr_q + ADDR_W'(1);
+      if (ram_read) read_ptr_q <= (read_ptr_q == LAST_ADDR) ? '0 : read_ptr_q + ADDR_W'(1);
       stored_q <= stored_q + LEVEL_W'(ram_write) - LEVEL_W'(ram_read);
       read_pending_q <= ram_read;
     end
