@@ -98,11 +98,13 @@ module pfc_rmtx #(
   half_t next_high;
 
   // HANDSHAKES
-  // The packer sees only the skid flag, so coded TREADY stops at the two beat registers.
+  // Steps are taken on the skid flag alone, so coded TREADY stops at the beat
+  // registers. A half-filled beat is flushed only straight onto the port, so
+  // that a step arriving during a stall still fills it.
   assign beat_free = !beat_valid || m_coded_tready;
   assign in_ready = !srst && !skid_valid;
   assign take = in_valid && in_ready;
-  assign flush = !srst && !skid_valid && !in_valid && hold_valid;
+  assign flush = !srst && !skid_valid && beat_free && !in_valid && hold_valid;
   assign load_beat = (take && (hold_valid || send_code)) || flush;
   assign beat_taken = m_coded_tvalid && m_coded_tready;
 

@@ -123,6 +123,7 @@ module pfc_sched_enc #(
   logic last_data_now;
   enc_step_t new_step;
   logic out_taken;
+  logic skid_next;
 
   // PLAN
   assign row_advance = row_valid && ctx_load_ready;
@@ -265,7 +266,10 @@ module pfc_sched_enc #(
   end
 
   assign drop_now = drop_mode || long_now;
-  assign s_info_tready = !srst && (drop_now || (ready_next && (!beat_valid || beat_bound)));
+  // A beat is also refused while the step buffer fills, so that a beat taken
+  // after a coded-out stall always binds in the next cycle and keeps LAT_ENC.
+  assign skid_next = out_valid && !out_taken && (skid_valid || ctx_take);
+  assign s_info_tready = !srst && (drop_now || (ready_next && (!beat_valid || beat_bound) && !skid_next));
   assign beat = s_info_tvalid && s_info_tready;
 
   always_comb begin

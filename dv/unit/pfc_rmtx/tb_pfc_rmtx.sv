@@ -250,7 +250,8 @@ module tb_pfc_rmtx;
       void'(pending.pop_front());
       model_step(in_step, cycle);
       steps_sent++;
-    end else if (rst_n && !srst && !in_valid && model_hold_valid && packer_free) begin
+    end else if (rst_n && !srst && !in_valid && model_hold_valid && packer_free
+                 && (!m_coded_tvalid || m_coded_tready)) begin
       expected_beat.push_back(make_beat(model_hold, half_t'(0), 1'b1, cycle));
       model_hold_valid = 1'b0;
     end
