@@ -204,8 +204,8 @@ is bound to that step in the cycle after its handshake. TREADY is raised in
 a cycle only when the step the encoder issues in the next cycle is such a
 data step and the path is out of reset. It does not depend on TVALID. TREADY
 is therefore low with no open descriptor, during tail steps and the zero
-steps of a short frame, in soft reset, and from a few cycles after coded out
-stalls. With TVALID and coded TREADY held high, beats are taken one per
+steps of a short frame, in soft reset, and while a stall on coded out holds
+the encoder. With TVALID and coded TREADY held high, beats are taken one per
 cycle, and the only idle cycles are the tail steps.
 
 The data of a frame starts with the first beat after the previous frame's
@@ -628,10 +628,10 @@ delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
-handshake when coded TREADY has been high since that handshake. A partial beat is flushed one cycle
-later than a full one, because the packer must first see that no next step
-is ready, so it leaves LAT_ENC + 1 cycles after the handshake of the step
-whose half it holds. An encoder record completes in the cycle after the beat
+handshake when coded TREADY has been high since that handshake. A partial
+beat is flushed one cycle later than a full one, because the packer must
+first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
+the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat
 holding its frame's last bit is taken (one cycle later for the second of two
 frames ending in one beat). A frame whose record has not completed when an
 encoder soft reset starts is aborted, even if its last beat was taken.
