@@ -187,6 +187,7 @@ module tb_pfc_dout;
     int perm[CFG.t_max];
     t_code = 2 + $urandom_range(CFG.t_max - 2);
     m_code = t_code + 1 + $urandom_range(CFG.m_max - t_code - 1);
+    if (m_code < 4) m_code = 4;  // smallest code memory of the specification
     for (int term = 0; term < 4; term++) begin
       bit ok;
       ok = 1'b0;
@@ -644,7 +645,7 @@ module tb_pfc_dout;
     end else begin
       m_dec_tready <= 1'b0;
       stall_left = stall_len - 1;
-      gap_left = $urandom_range(3 * stall_len + 20);
+      gap_left = $urandom_range(2 * stall_len + 20);
       stalls_seen++;
     end
     in_valid <= 1'b0;
@@ -783,7 +784,7 @@ module tb_pfc_dout;
     foreach (STALLS[i]) begin
       stall_len = STALLS[i];
       stalls_seen = 0;
-      run_scenario($sformatf("stall_%0d", STALLS[i]), 150, 10, 100);
+      run_scenario($sformatf("stall_%0d", STALLS[i]), STALLS[i] >= 100 ? 400 : 150, 10, 100);
       if (stalls_seen < 5) error($sformatf("only %0d stalls of %0d cycles", stalls_seen, STALLS[i]));
       if (STALLS[i] >= int'(DEPTH) && got_overflow == 0) begin
         error($sformatf("no overflow under stalls of %0d cycles", STALLS[i]));
