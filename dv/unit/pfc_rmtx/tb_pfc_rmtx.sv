@@ -242,8 +242,14 @@ module tb_pfc_rmtx;
     // A step is refused only while a second packed beat waits behind the port beat.
     packer_free = expected_beat.size() < 2;
     if (rst_n && !srst && in_ready != packer_free)
-      $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, ready %b with %0d beats waiting", seed, cycle,
-             in_ready, expected_beat.size());
+      $fatal(
+          1,
+          "tb_pfc_rmtx: seed %0d, cycle %0d, ready %b with %0d beats waiting",
+          seed,
+          cycle,
+          in_ready,
+          expected_beat.size()
+      );
 
     // Expected beats, in the order the spec forms them
     if (rst_n && in_valid && in_ready) begin
@@ -276,8 +282,14 @@ module tb_pfc_rmtx;
         due = expected_beat[0].cycle + 1;
         if (last_take + 1 > due) due = last_take + 1;
         if (cycle != due)
-          $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, beat formed at %0d first offered, expected %0d",
-                 seed, cycle, expected_beat[0].cycle, due);
+          $fatal(
+              1,
+              "tb_pfc_rmtx: seed %0d, cycle %0d, beat formed at %0d first offered, expected %0d",
+              seed,
+              cycle,
+              expected_beat[0].cycle,
+              due
+          );
         latencies_checked++;
       end
     end
@@ -322,8 +334,14 @@ module tb_pfc_rmtx;
         $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, unexpected frame completion", seed, cycle);
       done = expected_done.pop_front();
       if (cycle != ((done.cycle + 1 > last_done + 1) ? done.cycle + 1 : last_done + 1))
-        $fatal(1, "tb_pfc_rmtx: seed %0d, cycle %0d, completion of the beat taken at %0d, previous at %0d",
-               seed, cycle, done.cycle, last_done);
+        $fatal(
+            1,
+            "tb_pfc_rmtx: seed %0d, cycle %0d, completion of the beat taken at %0d, previous at %0d",
+            seed,
+            cycle,
+            done.cycle,
+            last_done
+        );
       last_done = cycle;
       if (enc_frame_record !== done.record || enc_frame_term_fail !== done.term_fail)
         $fatal(

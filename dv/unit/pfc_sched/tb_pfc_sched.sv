@@ -712,10 +712,11 @@ module tb_pfc_sched #(
       desc_push = d;
       #1;
       // The queue still counts a frame whose first beat is taken until its first step is issued.
-      if (exp_ok && !path && start_window >= 0 &&
-          unstarted(0) == int'(CFG.enc_desc_depth) - 1 && desc_push_ok === 1'b0) begin
+      if (exp_ok && !path && start_window >= 0 && unstarted(
+              0
+          ) == int'(CFG.enc_desc_depth) - 1 && desc_push_ok === 1'b0) begin
         exp_ok = 0;
-        full = 1;
+        full   = 1;
       end
       if (desc_push_ok !== exp_ok) begin
         fail($sformatf("push path %0d desc %h: ok %0b, expected %0b", path, d, desc_push_ok, exp_ok
