@@ -479,7 +479,7 @@ module pfc_dout #(
   else $error("pfc_dout: data step written into the closing-beat entry");
 
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) srst |-> !m_dec_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) srst |=> !m_dec_tvalid)
   else $error("pfc_dout: output in soft reset");
 
   a_known_control :

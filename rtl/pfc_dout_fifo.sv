@@ -187,7 +187,9 @@ module pfc_dout_fifo #(
     end
   end
 
-  assign m_dec_tvalid = out_valid_q && !clear;
+  // A soft reset is seen at the port from the cycle after the register write
+  // that sets it, so the beat on offer in that cycle may still transfer.
+  assign m_dec_tvalid = out_valid_q;
 
   // OCCUPANCY
   // A beat counts until the cycle after it is taken. The take is registered
