@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the original RTL with eqy.
+"""Prove a surviving mutant equivalent to the original RTL.
 
 The mutated file is taken as gate and the original as gold, each read with
-the package and the rest of the file list. The proof passes only when eqy
-reports every partition equivalent.
+the package and the rest of the file list. By default eqy matches the two
+register for register, and the proof passes only when every partition is
+equivalent. A mutant that changes a reset value leaves no register match, so
+--from-reset instead builds a miter of gold and gate, starts it in reset and
+proves with abc pdr that the outputs agree in every later cycle.
 """
 import argparse
+import json
 import re
 import subprocess
 import sys
@@ -19,6 +23,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mutant")
     parser.add_argument("--work", default=str(ROOT / "build" / "equivalent"))
+    parser.add_argument("--from-reset", action="store_true", help="sequential proof from reset, for reset-value mutants")
     args = parser.parse_args()
 
     rows = {r.split("\t")[0]: r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines()[1:]}
@@ -38,6 +43,15 @@ def main():
     files = [f for f in (ROOT / "rtl/pfc.f").read_text().split() if f != name and not f.endswith("_top.sv")
              and not f.endswith("_layout.sv")]
     common = " ".join(str(ROOT / f) for f in files)
+    if args.from_reset:
+        passed = prove_from_reset(work, top, common)
+    else:
+        passed = prove_matched(work, ident, top, common)
+    print(f"{ident}: {'equivalent' if passed else 'not proved'}")
+    sys.exit(0 if passed else 1)
+
+
+def prove_matched(work, ident, top, common):
     script = ""
     for side in ("gold", "gate"):
         script += f"[{side}]\nread_slang --ignore-assertions {common} {side}.sv --top {top}\nprep -top {top}\n\n"
@@ -45,9 +59,44 @@ def main():
     (work / f"{ident}.eqy").write_text(script)
     result = subprocess.run(["eqy", "-f", f"{ident}.eqy"], cwd=work, capture_output=True, text=True)
     print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
-    passed = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
-    print(f"{ident}: {'equivalent' if passed else 'not proved'}")
-    sys.exit(0 if passed else 1)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def prove_from_reset(work, top, common):
+    # MITER
+    script = ""
+    for side in ("gold", "gate"):
+        script += (f"read_slang --ignore-assertions {common} {side}.sv --top {top}\nprep -top {top}\nflatten\n"
+                   f"rename {top} {side}\ndesign -stash {side}\n")
+    script += ("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+               "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
+               "write_rtlil miter.il\nwrite_json miter.json\n")
+    (work / "miter.ys").write_text(script)
+    result = subprocess.run(["yosys", "-q", "miter.ys"], cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        return False
+
+    # RESET WRAPPER
+    # The assumption binds only the first cycle, so later resets stay free inputs.
+    ports = json.loads((work / "miter.json").read_text())["modules"]["miter"]["ports"]
+    inputs = sorted(name for name, port in ports.items() if port["direction"] == "input")
+    if "in_rst_n" not in inputs:
+        print(f"{top} has no rst_n input")
+        return False
+    declarations = ",\n".join(f"    input [{len(ports[name]['bits']) - 1}:0] {name[3:]}" for name in inputs)
+    connections = ",\n".join([f"      .{name}({name[3:]})" for name in inputs] + ["      .trigger()"])
+    (work / "reset_miter.sv").write_text(
+        f"module reset_miter (\n{declarations}\n);\n\n  miter u_miter (\n{connections}\n  );\n\n"
+        "  always @* if ($initstate) assume (!rst_n);\n\nendmodule\n")
+
+    # PROOF
+    (work / "reset.sby").write_text(
+        "[options]\nmode prove\ntimeout 3600\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "read_verilog -formal reset_miter.sv\nprep -top reset_miter\n\n[files]\nmiter.il\nreset_miter.sv\n")
+    result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, capture_output=True, text=True)
+    print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
+    return result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
 
 
 if __name__ == "__main__":
