@@ -41,7 +41,7 @@ make lint test elab formal mutants
 | `test` | unit testbenches, the Python checks of the tables and the reference model, and the top-level tests (register and table tests in SystemVerilog, scenarios checked bit for bit by the reference model on the simulation trace) |
 | `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net |
 | `formal` | SymbiYosys proof that no pre-store or post-store bank gets two accesses in a cycle, for any table contents (`formal-deep` adds a longer bounded check outside CI) |
-| `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
+| `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, or by a proof from reset with sby for a changed reset value) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
 
 Tests run on fixed seeds with assertions on and random initial state
 (Verilator `--x-initial unique`, `+verilator+rand+reset+2`). Python needs
