@@ -489,8 +489,8 @@ the oldest open decoder descriptor, Y:
 - X = Y: the frame binds to the descriptor.
 - (X - Y) mod 2^16 in 1..32767: Y's frame was lost. The descriptor
   completes with ``lost`` and no output, DEC_LOST counts, and the next
-  descriptor is compared in the next cycle. The LLR buffer holds the beats
-  meanwhile.
+  descriptor is compared with X. The LLR buffer holds the beats meanwhile,
+  and "Step slots" gives the slots in which these actions take place.
 - otherwise, or no open descriptor: the frame has no descriptor. Its beats
   are dropped up to the next frame start and NO_DESC counts them.
 
@@ -500,8 +500,8 @@ its last complete step and is flagged ``short_frame``. When the beat that
 reveals the end (or the dropped beat) is taken no later than the slot of
 that last step, the frame's last decoded information step carries TLAST and
 err. Otherwise the end reaches the decoder as a close notice after the step
-has passed: it rides on the next frame's first step when that step is ready
-in the close's slot. The output then gives the frame's last data beat TLAST
+has passed: it rides on the next frame's first step when the slot rule
+gives that step the close's slot. The output then gives the frame's last data beat TLAST
 and err if that beat has not yet been written, which holds exactly when its
 slot is the one just before the carrying step's slot. In every other case a
 closing beat is written, but only if the frame has beats without TLAST. A
@@ -527,14 +527,35 @@ saturates. A fresh chain never has ``erase`` set.
 Step slots
 ~~~~~~~~~~
 
-Let a(k) be the cycle in which the beat holding the last LLR of step k is
-taken, counting steps of all frames in order. The slot of step k is::
+Every received step has a slot, and it enters the decoder head in cycle
+s(k) + D_RX - P, where P = 1 is the packing allowance. Steps are counted in
+order over all frames. Let a(k) be the cycle in which the beat holding the
+last LLR of step k is taken.
 
-    s(k) = max(a(k), s(k-1) + 1)
+A run starts at every step whose steps-since-start count is 0, which is the
+first step of a chain and the first received step after a break (see
+``erase``). The nominal slot n(k) and the slot s(k) of step k are::
 
-Step k enters the decoder head at s(k) + D_RX. Steps of one chain whose
-slots are not consecutive leave a gap, which UNDERRUN counts once per gap.
-The wait field of the step starts at s(k) - a(k).
+    n(k) = max(a(k) + P, n(k-1) + 1)    if step k starts a run
+    n(k) = n(k-1) + 1                   otherwise
+    s(k) = max(a(k), n(k), s(k-1) + 1)
+
+Here n(k-1) is the nominal slot of the previous step, and s(k-1) is the
+latest slot given before step k, which can also belong to a frame with no
+complete step or to a close notice (see below). Before the first step after
+a reset there is no previous slot and the terms with k-1 drop out.
+
+Packing shifts the beat that completes a step by up to one cycle against
+the step's place in the stream. With the allowance, a stream that is packed
+continuously at line rate gets s(k) = n(k) for every step, so it has no gap
+and no wait, also across chain boundaries. Steps of one run whose slots are
+not consecutive leave a gap, which UNDERRUN counts once per gap. Underrun
+counts a gap only between consecutive received steps of one run, not across
+a lost, short or broken part of a chain.
+
+The wait field of the step starts at s(k) - n(k). Decoded out measures the
+delay of step k from cycle n(k) - P, which stands for its LLR beat, so a
+step with no wait enters the head D_RX cycles after that cycle.
 
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
@@ -542,18 +563,22 @@ slot is c or later. After a dropped beat, beats without a frame start are
 discarded and never held. A beat that arrives while the buffer holds
 llr_buf_depth beats is dropped and counted as OVERRUN.
 
-The head interface shows one descriptor per cycle, which adds three rules
-to the slot rule:
+The head interface shows one descriptor, and the input compares it with a
+frame start in the slot before the one in which it acts on the result. This
+adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
-  comparisons run in order, one per slot, starting no earlier than the slot
-  before its beat arrived.
+  comparisons run in order, starting no earlier than the slot before its
+  beat arrived.
+- Two descriptors are taken (bound or completed as lost) at least two slots
+  apart. In the slot after a take, no frame start is found to have no
+  descriptor.
 - A frame with no complete step takes a slot of its own, as if it were a
-  step completed by the beat that ends it.
-- A close notice that no step carries takes a slot of its own.
-
-Underrun counts a gap only between consecutive received steps of one run,
-not across a lost, short or broken part of a chain.
+  step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
+  c the cycle of that beat. It is not a step, so it gets no allowance and
+  leaves n unchanged.
+- A close notice that no step carries takes a slot of its own, in slot
+  max(c, s(k-1) + 1) with c the cycle of the beat that reveals the end.
 
 Messages and schedule
 ~~~~~~~~~~~~~~~~~~~~~
@@ -604,7 +629,7 @@ it is written into the output FIFO::
 ===========  ======  ====================================================
 Constant     Value   Meaning
 ===========  ======  ====================================================
-D_RX         5       beat taken to head entry, for a step with s(k) = a(k)
+D_RX         6       LLR beat n(k) - P to head entry, for a step with no wait
 L_HEAD       4       head entry to processor 0 input
 P_PROC       6       processor delay beyond m_max
 L_TAIL       4       last processor output to FIFO write
@@ -612,7 +637,8 @@ D_OUT        2       FIFO write to decoded-out beat with the sink ready
 LAT_ENC      4       encoder latency
 ===========  ======  ====================================================
 
-At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles. L and every marker's
+At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles, and the port-to-port
+figure LAT_DEC_PORT = D_RX + L + D_OUT is 1624 cycles. L and every marker's
 delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
