@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests formal formal-deep synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests formal formal-deep synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -56,12 +56,36 @@ $(BUILD)/unit/%/pass: FORCE
 
 FORCE:
 
+# Units that also run on further seeds: the unit name and the seed count
+UNIT_SEEDS := pfc_rmrx:64
+
+$(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
+	@count=$$(echo "$(UNIT_SEEDS)" | tr ' ' '\n' | grep "^$*:" | cut -d: -f2); \
+	  known=$$(grep "^unit:$*:" dv/tests/known_issues.txt | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
+	  fail=0; for seed in $$(seq 2 $$count); do \
+	    case " $$known " in *" $$seed "*) continue;; esac; \
+	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; \
+	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \
+	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); fi; \
+	  done; \
+	  if [ $$fail -eq 0 ]; then echo "PASS tb_$* seeds 2 to $$count"; touch $@; else exit 1; fi
+
+SEED_UNITS := $(foreach entry,$(UNIT_SEEDS),$(firstword $(subst :, ,$(entry))))
+
 unit-tests:
-	@rm -f $(BUILD)/unit/*/pass
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(UNITS))) || true
+	@rm -f $(BUILD)/unit/*/pass $(BUILD)/unit/*/seeds
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(UNITS))) \
+	  $(addprefix $(BUILD)/unit/,$(addsuffix /seeds,$(SEED_UNITS))) || true
 	@pass=0; fail=0; for u in $(UNITS); do \
 	  if [ -f $(BUILD)/unit/$$u/pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: tb_$$u"; fi; \
+	done; for u in $(SEED_UNITS); do \
+	  if [ ! -f $(BUILD)/unit/$$u/seeds ]; then fail=$$((fail+1)); echo "failed: tb_$$u on further seeds"; fi; \
 	done; echo "unit: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# One unit with its further seeds, e.g. make unit-seeds UNIT=pfc_rmrx
+unit-seeds:
+	@rm -f $(BUILD)/unit/$(UNIT)/seeds
+	@$(MAKE) --no-print-directory $(BUILD)/unit/$(UNIT)/seeds
 
 # Unit runs on further seeds that are listed as known issues: reported, never fatal
 known-units: unit-tests

@@ -57,7 +57,7 @@ module pfc_rmrx #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned HALF_W = LANES * LLR_W;
-  localparam int unsigned WINDOW = 12;  // halves
+  localparam int unsigned WINDOW = 16;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned LEN_W = pfc_pkg::LEN_W;
@@ -71,6 +71,8 @@ module pfc_rmrx #(
   localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
   localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
   localparam logic [M_W-1:0] SINCE_MAX = M_W'(CFG.m_max);
+  localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
+  localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
 
   typedef struct packed {
     logic [HALF_W-1:0] llr;
@@ -82,6 +84,8 @@ module pfc_rmrx #(
     logic              cut;
     logic              beat_first;  // half 0 of its beat
     logic              beat_last;   // the beat has no later half
+    logic              match;       // tag equals the head of the previous cycle
+    logic              behind;      // the head of the previous cycle was lost
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -101,7 +105,7 @@ module pfc_rmrx #(
     logic                      first;
     logic                      erase;
     logic [M_W-1:0]            since;
-    logic [TIME_W-1:0]         arrival;
+    logic [TIME_W-1:0]         wait_cycles;
     logic [HALF_W-1:0]         llr_u;
     logic [HALF_W-1:0]         llr_v;
     logic [TAG_W-1:0]          tag;
@@ -139,7 +143,7 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] consume;
   logic drop_beat;
   logic arrive_first;
-  logic [TAG_W-1:0] arrive_tag;
+  logic arrive_behind;
   half_t h0;
   // verilator lint_off UNUSEDSIGNAL
   half_t h1;  // a v half, its marker and tag are not read
@@ -171,7 +175,9 @@ module pfc_rmrx #(
       .consume       (consume),
       .drop_beat     (drop_beat),
       .arrive_first  (arrive_first),
-      .arrive_tag    (arrive_tag)
+      .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
+      .arrive_behind (arrive_behind)
   );
 
   assign h0 = window_q[0];
@@ -279,7 +285,7 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] through_start;
   logic through_open;  // and that frame goes on past the window
   logic second_valid;
-  logic [TAG_W-1:0] second_tag;
+  logic second_behind;
   logic lost_second;
   logic [1:0] skip_count;
   logic close_prev;  // the running frame ends before this cycle's frame start
@@ -313,6 +319,16 @@ module pfc_rmrx #(
   logic window_sof;
   logic lost_arrival;
   logic step_broken;
+  logic run_start;
+  logic [TIME_W-1:0] step_arrival;
+  logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
+  logic step_due;
+  logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
+  logic [TIME_W-1:0] lag_wait;
+  logic [TIME_W-1:0] step_wait;
+  logic head_seen_q;
+  logic took_q;
+  logic compare_ok;  // the registered tag comparisons refer to this head
   logic [M_W-1:0] step_since;
   logic step_erase;
 
@@ -343,8 +359,16 @@ module pfc_rmrx #(
   // A frame of one or two halves with no descriptor before the next frame
   // start is dropped in the same cycle, since its compare takes no
   // descriptor.
-  assign h0_nodesc = !dec_head_valid || ((h0.tag != dec_head.tag) &&
-      (TAG_W'(h0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  // Only a take waits for the registered comparison. A frame start that has
+  // no descriptor is dropped on the head of this cycle, so that it never
+  // costs a slot.
+  function automatic logic no_desc(input logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] distance;
+    distance = tag - dec_head.tag;
+    return !dec_head_valid || ((distance != '0) && distance[TAG_W-1]);
+  endfunction
+
+  assign h0_nodesc = no_desc(h0.tag);
   assign nodesc_skip1 = h0_valid && h0.sof && h0_nodesc && h1_valid && h1.sof;
   assign nodesc_skip2 = h0_valid && h0.sof && h0_nodesc && h1_valid && !h1.sof && h2_valid &&
       h2.sof;
@@ -375,28 +399,35 @@ module pfc_rmrx #(
     end
   end
 
-  assign lost_ahead = ahead_valid && dec_head_valid && (ahead_tag != dec_head.tag) &&
-      !(TAG_W'(ahead_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
+  // A frame start with no descriptor ahead of it takes nothing from the head,
+  // so the search for a lost descriptor looks past it.
+  always_comb begin
+    lost_ahead = 1'b0;
+    for (int i = WINDOW - 1; i > 0; i--) begin
+      if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof &&
+          (window_q[i].match || window_q[i].behind)) begin
+        lost_ahead = compare_ok && window_q[i].behind;
+      end
+    end
+  end
 
   // A frame start that is taken with no other one ahead of it is compared
   // as soon as its beat is accepted, one cycle before it reaches the window.
   always_comb begin
     window_sof = 1'b0;
     for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(window_count_q) && window_q[i].sof && !(i == int'(skip_count) && go_nodesc) &&
-          !(i == 0 && (nodesc_skip1 || nodesc_skip2))) begin
+      if (i < int'(window_count_q) && window_q[i].sof && (window_q[i].match || window_q[i].behind)) begin
         window_sof = 1'b1;
       end
     end
   end
 
-  assign lost_arrival = arrive_first && !window_sof && !bind_now && !lost && dec_head_valid &&
-      (arrive_tag != dec_head.tag) &&
-      !(TAG_W'(arrive_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
+  assign lost_arrival = compare_ok && arrive_first && !window_sof && !bind_now && !lost &&
+      arrive_behind;
   assign lost_any = lost || lost_arrival || lost_second;
 
-  assign tag_equal = (g0.tag == dec_head.tag);
-  assign tag_behind = !tag_equal && !(TAG_W'(g0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
+  assign tag_equal = compare_ok && g0.match;
+  assign tag_behind = compare_ok && g0.behind;
 
   // Chain position of the head descriptor
   assign start_phase = dec_head_fresh ? '0 : chain_phase_q;
@@ -450,11 +481,11 @@ module pfc_rmrx #(
       if (bound) begin
         try_step = 1'b1;
       end else if (g0.sof) begin
-        if (dec_head_valid && tag_equal) begin
+        if (tag_equal) begin
           try_step = 1'b1;
-        end else if (dec_head_valid && tag_behind) begin
+        end else if (tag_behind) begin
           lost = 1'b1;
-        end else begin
+        end else if (no_desc(g0.tag)) begin
           drop_g0   = 1'b1;
           go_nodesc = 1'b1;
         end
@@ -472,7 +503,7 @@ module pfc_rmrx #(
         make_close = 1'b1;
         drop_g0 = 1'b1;
         go_idle = 1'b1;
-      end else if (!need_v || g1_valid) begin
+      end else if ((!need_v || g1_valid) && step_due) begin
         bind_now  = !bound;
         make_step = 1'b1;
       end
@@ -555,7 +586,18 @@ module pfc_rmrx #(
   // A cut after the expected last step leaves the frame long.
   assign step_long = step_exp_last && !(need_v ? g1.eof : g0.eof);
   assign step_short = !step_exp_last && (step_end_half || step_reveal) && !step_pending;
-  assign step_broken = broken_q || (bind_now && lost_break_q) || close_prev;
+  assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
+  assign run_start = (f_fresh && f_first) || step_broken;
+
+  // Packing allowance
+  // A run start takes the slot after the one its LLRs complete in, so a
+  // continuously packed stream never runs ahead of its own slots.
+  assign step_arrival = need_v ? g1.arrival : g0.arrival;
+  assign slot_age = cycle_q - step_arrival - DECIDE_DELAY;
+  assign step_due = !run_start || (slot_age >= PACK);
+  assign lag_wait = nominal_lag_q - 1'b1;
+  assign step_wait = (run_start && (slot_age - PACK < lag_wait)) ? slot_age - PACK : lag_wait;
+  assign compare_ok = !took_q && (head_seen_q == dec_head_valid);
   assign step_since = (f_fresh && f_first) ? '0 : step_broken ? '0 : since_q;
   assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
 
@@ -566,8 +608,7 @@ module pfc_rmrx #(
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
   // A frame start that has no descriptor is dropped in the same way when
   // the head is not taken in this cycle.
-  assign ahead_nodesc = ahead_valid && !bind_now && (!dec_head_valid ||
-      ((ahead_tag != dec_head.tag) && (TAG_W'(ahead_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)))));
+  assign ahead_nodesc = ahead_valid && !bind_now && no_desc(ahead_tag);
 
   always_comb begin
     logic open;
@@ -577,7 +618,7 @@ module pfc_rmrx #(
     through = 1'b0;
     through_start = '0;
     second_valid = 1'b0;
-    second_tag = '0;
+    second_behind = 1'b0;
     for (int i = 1; i < WINDOW; i++) begin
       if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) && i < int'(window_count_q)) begin
         if (window_q[i].sof) begin
@@ -586,8 +627,8 @@ module pfc_rmrx #(
             through_start = WIN_W'(i);
           end else begin
             if (open && through) begin
-              second_valid = 1'b1;
-              second_tag   = window_q[i].tag;
+              second_valid  = 1'b1;
+              second_behind = window_q[i].behind;
             end
             open = 1'b0;
           end
@@ -603,8 +644,7 @@ module pfc_rmrx #(
   end
 
   // The frame start after a dropped one is compared in the same cycle.
-  assign lost_second = through && second_valid && dec_head_valid && (second_tag != dec_head.tag) &&
-      !(TAG_W'(second_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
+  assign lost_second = compare_ok && through && second_valid && second_behind && !lost;
 
   assign consume = step_ends ? WIN_W'(step_halves) + excess :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
@@ -641,8 +681,14 @@ module pfc_rmrx #(
       frame_slot_q <= 1'b0;
       frame_rate_q <= pfc_pkg::RATE_1_2;
       frame_term_q <= 1'b0;
+      nominal_lag_q <= '1;
+      head_seen_q <= 1'b0;
+      took_q <= 1'b1;
     end else if (srst) begin
       state_q <= ST_IDLE;
+      nominal_lag_q <= '1;
+      head_seen_q <= 1'b0;
+      took_q <= 1'b1;
       bound_last_q <= 1'b0;
       head_moved_q <= 1'b1;
       broken_q <= 1'b0;
@@ -656,6 +702,13 @@ module pfc_rmrx #(
     end else begin
       bound_last_q <= bind_now && !head_row_ok;
       head_moved_q <= consume_desc || !dec_head_valid;
+      head_seen_q <= dec_head_valid;
+      took_q <= consume_desc;
+      if (make_step) begin
+        nominal_lag_q <= step_wait + 1'b1;
+      end else if (nominal_lag_q != '1) begin
+        nominal_lag_q <= nominal_lag_q + 1'b1;
+      end
       if (bound_last_q || (bind_now && head_row_ok)) begin
         tail_len_q <= rd_row.tail;
       end
@@ -747,7 +800,7 @@ module pfc_rmrx #(
     issue.first = f_first;
     issue.erase = step_erase && (step_since != SINCE_MAX);
     issue.since = step_since;
-    issue.arrival = need_v ? g1.arrival : g0.arrival;
+    issue.wait_cycles = step_wait;
     issue.llr_u = g0.llr;
     issue.llr_v = g1.llr;
     issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
@@ -770,7 +823,6 @@ module pfc_rmrx #(
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
-      .cycle            (cycle_q),
       .in_step          (make_step),
       .in_close         (make_close || (make_step && close_prev)),
       .in_pending       (make_step && step_pending),

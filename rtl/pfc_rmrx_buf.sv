@@ -18,6 +18,10 @@ module pfc_rmrx_buf #(
     input logic [        pfc_pkg::PK_USER_W-1:0] s_llr_tuser,
     input logic                                  s_llr_tvalid,
 
+    // Descriptor head, compared with every held frame start
+    input logic                      head_valid,
+    input logic [pfc_pkg::TAG_W-1:0] head_tag,
+
     // Window toward the decision
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
@@ -26,7 +30,7 @@ module pfc_rmrx_buf #(
     // Accepted beat and drops
     output logic drop_beat,
     output logic arrive_first,  // accepted with a frame start and none stored before it
-    output logic [pfc_pkg::TAG_W-1:0] arrive_tag
+    output logic arrive_behind  // its tag against the head of the previous cycle
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -40,6 +44,18 @@ module pfc_rmrx_buf #(
   localparam int unsigned RAM_LEVEL_W = $clog2(RAM_DEPTH + 1);
   localparam int unsigned COUNT_W = $clog2(RAM_DEPTH + WINDOW + 4) + 1;
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
+
+  // The comparisons are registered with the halves, so the decision acts on
+  // the head of the previous cycle and the head never reaches a counter.
+  function automatic logic tag_behind(input logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] distance;
+    distance = tag - head_tag;
+    return head_valid && (distance != '0) && !distance[TAG_W-1];
+  endfunction
+
+  function automatic logic [1:0] compare(input logic [TAG_W-1:0] tag);
+    return {tag_behind(tag), head_valid && (tag == head_tag)};
+  endfunction
 
   // Packed-stream TUSER, bit 0 (partial) last
   typedef struct packed {
@@ -65,8 +81,18 @@ module pfc_rmrx_buf #(
   // ARRIVAL STAGES
   // A beat is stored two cycles after it is taken, once the decisions that
   // tell whether the buffer can hold it are made.
-  beat_t arrive_q      [2];
-  logic  arrive_valid_q[2];
+  beat_t arrive_q         [2];
+  logic  arrive_valid_q   [2];
+  logic  arrive_behind_q;
+
+  // A one-half frame in half 0 that has no descriptor takes nothing from the
+  // head, so the frame starting in half 1 is compared instead.
+  logic  arrive_sof0_skip;
+
+  assign arrive_sof0_skip = arrive_q[0].ctrl.user.sof[0] && arrive_q[0].ctrl.user.sof[1] &&
+      !arrive_q[0].ctrl.user.partial && !tag_behind(
+      arrive_q[0].ctrl.user.tag0
+  ) && (arrive_q[0].ctrl.user.tag0 != head_tag || !head_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,6 +110,11 @@ module pfc_rmrx_buf #(
         ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, cut: 1'b0}
     };
     arrive_q[1] <= arrive_q[0];
+    arrive_behind_q <= arrive_sof0_skip ? tag_behind(
+        arrive_q[0].ctrl.user.tag1
+    ) : tag_behind(
+        arrive_q[0].ctrl.user.sof[0] ? arrive_q[0].ctrl.user.tag0 : arrive_q[0].ctrl.user.tag1
+    );
   end
 
   // BUFFER AND WINDOW SIGNALS
@@ -194,8 +225,7 @@ module pfc_rmrx_buf #(
 
   assign pending_sof = read_pending_q && (read_ctrl_q.user.sof[0] ||
       (read_ctrl_q.user.sof[1] && !read_ctrl_q.user.partial));
-  assign arrive_tag = arrive_q[1].ctrl.user.sof[0] ? arrive_q[1].ctrl.user.tag0 :
-      arrive_q[1].ctrl.user.tag1;
+  assign arrive_behind = arrive_behind_q;
   assign arrive_first = accept && arrive_sof && !pending_sof && (ram_sof_q == '0);
 
   // INPUT BUFFER
@@ -273,6 +303,7 @@ module pfc_rmrx_buf #(
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
+    {half.behind, half.match} = compare(half.tag);
     return half;
   endfunction
 
@@ -293,14 +324,24 @@ module pfc_rmrx_buf #(
   end
 
 
+  logic [1:0] window_compare[WINDOW];
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      window_compare[i] = compare(window_q[i].tag);
+    end
+  end
+
   always_comb begin
     int kept;
     kept = int'(window_count_q) - int'(consume);
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_next[slot] = window_q[slot];
+      {window_next[slot].behind, window_next[slot].match} = window_compare[slot];
       for (int from = slot; from < WINDOW; from ++) begin
         if (slot < kept && from == slot + int'(consume)) begin
           window_next[slot] = window_q[from];
+          {window_next[slot].behind, window_next[slot].match} = window_compare[from];
         end
       end
       for (int k = 0; k < 4; k++) begin

@@ -11,7 +11,6 @@ module pfc_rmrx_issue #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic srst,
-    input logic [TIME_W-1:0] cycle,
 
     // Decision of the cycle
     input logic in_step,
@@ -38,8 +37,8 @@ module pfc_rmrx_issue #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
-  // Beat on the port to the step leaving the output register, with no backlog
-  localparam int unsigned PIPE_DELAY = pfc_pkg::D_RX;
+  // Slot to the step leaving the output register
+  localparam int unsigned PIPE_DELAY = pfc_pkg::D_RX - 1;
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
 
@@ -74,7 +73,6 @@ module pfc_rmrx_issue #(
   logic              c_short;
   logic              c_long;
   logic              c_underrun;
-  logic [TIME_W-1:0] c_age;
   logic [WAIT_W-1:0] c_wait;
 
   always_comb begin
@@ -94,8 +92,7 @@ module pfc_rmrx_issue #(
         c_long = (tail_now == '0);
       end
     end
-    c_age = cycle - b.arrival - TIME_W'(PIPE_DELAY - 1);
-    c_wait = c_age[TIME_W-1] ? '1 : WAIT_W'(c_age);
+    c_wait = b.wait_cycles[TIME_W-1] ? '1 : WAIT_W'(b.wait_cycles);
     c_underrun = b_valid && (b.since != '0) && !out_valid;
   end
 
@@ -184,10 +181,10 @@ module pfc_rmrx_issue #(
   assert property (@(posedge clk) disable iff (!rst_n) short_total <= 3'd3)
   else $error("pfc_rmrx: short frame count overflow");
 
-  // The stages from the port to the output register are fixed at five.
+  // The stages from the slot to the output register are fixed at five.
   initial begin
     assert (PIPE_DELAY == 5)
-    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages", PIPE_DELAY);
+    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages after the allowance", PIPE_DELAY);
   end
 
 endmodule

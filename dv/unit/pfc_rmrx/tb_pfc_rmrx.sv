@@ -18,6 +18,8 @@ module tb_pfc_rmrx;
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned HALF_W = LANES * LLR_W;
   localparam int unsigned MAX_ERRORS = 10;
+  localparam int PACK = 1;  // packing allowance P of the slot rule
+  localparam int TAKE_SPACING = 2;  // slots from one descriptor take to the next
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -57,6 +59,7 @@ module tb_pfc_rmrx;
     bit                eof;
     bit                mrk;
     int                tag;
+    int                step;  // step of the stream the half belongs to, for paced beats
   } half_t;
 
   typedef struct {
@@ -249,6 +252,58 @@ module tb_pfc_rmrx;
     end
   endtask
 
+  // DIRECTED FRAME LISTS
+  task automatic add_frame(int rate, int length, bit term, int slot, fate_e fate);
+    frame_t f;
+    int i;
+    int t;
+    i = frames.size();
+    f.desc.tag = 16'(tag_next);
+    tag_next++;
+    f.desc.length = 24'(length);
+    f.desc.rate = pfc_rate_e'(rate);
+    f.desc.term = term;
+    f.fresh = (i == 0) || frames[i-1].desc.term;
+    f.desc.slot = f.fresh ? 1'(slot) : frames[i-1].desc.slot;
+    f.record = i % CFG.cmpl_depth;
+    f.active = f.fresh ? 1 + $urandom_range(CFG.num_proc - 1) : frames[i-1].active;
+    f.offset = f.fresh ? $urandom_range(31) : frames[i-1].offset;
+    t = code[f.desc.slot].t;
+    if (f.fresh) begin
+      f.start_phase  = 0;
+      f.start_period = 0;
+    end else begin
+      int sum;
+      sum = frames[i-1].start_phase + int'(frames[i-1].desc.length);
+      f.start_phase  = sum % t;
+      f.start_period = (frames[i-1].start_period + sum / t) % 128;
+    end
+    f.expected = length;
+    if (term) f.expected += tail_len[f.desc.slot][(f.start_phase+length)%t];
+    f.fate = fate;
+    f.stale_before = 1'b0;
+    frames.push_back(f);
+  endtask
+
+  function automatic int frame_half_count(int index);
+    int count;
+    count = 0;
+    for (int j = 0; j < frames[index].expected; j++) begin
+      count += 1 + int'(v_sent(frames[index].desc.slot, frames[index].desc.rate, j));
+    end
+    return count;
+  endfunction
+
+  // Fixed patterns send v at the first or at the last index of each period.
+  task automatic set_patterns(bit v_last);
+    for (int slot = 0; slot < 2; slot++) begin
+      code[slot].punct[0] = 4'b0001;
+      for (int rate = 1; rate < 4; rate++) begin
+        code[slot].punct[rate] = v_last ? 4'(1 << rate) : 4'b0001;
+      end
+    end
+  endtask
+
   function automatic logic [HALF_W-1:0] random_llr();
     logic [HALF_W-1:0] value;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -258,6 +313,8 @@ module tb_pfc_rmrx;
   endfunction
 
   // HALF STREAM
+  int stream_step;
+
   task automatic push_frame_halves(int tag, int slot, int rate, int steps, fate_e fate);
     half_t frame_halves[$];
     int keep;
@@ -268,6 +325,8 @@ module tb_pfc_rmrx;
       h.eof = 1'b0;
       h.mrk = ($urandom_range(3) == 0);
       h.tag = tag;
+      h.step = stream_step;
+      stream_step++;
       frame_halves.push_back(h);
       if (v_sent(slot, rate, j)) begin
         h.llr = random_llr();
@@ -293,6 +352,8 @@ module tb_pfc_rmrx;
         h.eof = 1'b0;
         h.mrk = 1'b0;
         h.tag = tag;
+        h.step = stream_step;
+        stream_step++;
         frame_halves.push_back(h);
       end
     end
@@ -304,6 +365,7 @@ module tb_pfc_rmrx;
 
   task automatic make_halves(int stale_tail);
     halves.delete();
+    stream_step = 0;
     foreach (frames[i]) begin
       frame_t f;
       f = frames[i];
@@ -366,11 +428,41 @@ module tb_pfc_rmrx;
     end
   endtask
 
+  // An encoder makes one step per cycle and sends a beat in the cycle its
+  // second half is made, so the stream is packed at line rate.
+  task automatic make_paced_beats(int start_cycle);
+    int h;
+    beats.delete();
+    h = 0;
+    while (h < halves.size()) begin
+      beat_t b;
+      int count;
+      count = (h + 1 < halves.size()) ? 2 : 1;
+      b.cycle = start_cycle + halves[h+count-1].step + ((count == 1) ? 1 : 0);
+      b.data = '0;
+      b.user = '0;
+      b.user[0] = (count == 1);
+      for (int k = 0; k < count; k++) begin
+        half_t x;
+        x = halves[h+k];
+        b.data[k*HALF_W+:HALF_W] = x.llr;
+        b.user[1+k] = x.sof;
+        b.user[3+k] = x.eof;
+        b.user[5+k] = x.mrk;
+        if (x.sof) begin
+          b.user[7+k*TAG_W+:TAG_W] = TAG_W'(x.tag);
+        end
+      end
+      beats.push_back(b);
+      h += count;
+    end
+  endtask
+
   // MODEL
   // Steps are taken in stream order, each with the arrival cycle of its last
   // LLR, and the buffer occupancy follows from the slots given so far. Beyond
   // the slot rule the model applies the rules that a single descriptor head
-  // imposes: one descriptor is taken per slot, the compares of a frame start
+  // imposes: descriptor takes are two slots apart, the compares of a frame start
   // begin in the slot before its beat arrives at the earliest, a frame is
   // bound in the slot of its first step, and a frame with no complete step
   // or a close that no first step carries takes a slot of its own.
@@ -391,6 +483,8 @@ module tb_pfc_rmrx;
   int pend_beat;
   int last_slot;
   int head_free;  // first slot in which the descriptor head can be taken again
+  bit nominal_valid;  // a step was given a nominal slot since the reset
+  int nominal_last;
   bit close_valid;  // a close notice waits for its slot
   int close_slot;
   int close_beat;  // beat of the dropped u half it holds, or -1
@@ -422,6 +516,8 @@ module tb_pfc_rmrx;
     step = 0;
     last_slot = first_cycle - 100;
     head_free = first_cycle - 100;
+    nominal_valid = 1'b0;
+    nominal_last = 0;
     close_valid = 1'b0;
     close_by_nodesc = 1'b0;
     nodesc_run = 0;
@@ -542,7 +638,8 @@ module tb_pfc_rmrx;
             end
           end
           if (lost_count > 0) begin
-            head_free = ((cycle - 1 > head_free) ? cycle - 1 : head_free) + lost_count;
+            head_free = ((cycle - 1 > head_free) ? cycle - 1 : head_free) +
+                TAKE_SPACING * lost_count;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
           if (mode == 2) begin
@@ -603,17 +700,30 @@ module tb_pfc_rmrx;
           if (complete) begin
             expect_t e;
             int slot;
+            int nominal;
             int t;
             int phase_count;
+            bit run_start;
+            // A run starts at a step whose steps-since-start count is 0.
+            run_start = broken || (since == 0);
+            if (run_start) begin
+              nominal = cycle + PACK;
+              if (nominal_valid && nominal_last + 1 > nominal) nominal = nominal_last + 1;
+            end else begin
+              nominal = nominal_last + 1;
+            end
             if (close_valid && !(close_merge_ok && step == 0 && cycle <= close_slot &&
-                                 head_free <= close_slot)) begin
+                                 nominal <= close_slot && head_free <= close_slot)) begin
               settle_close(close_slot);
             end
             slot = (cycle > last_slot + 1) ? cycle : last_slot + 1;
+            if (slot < nominal) slot = nominal;
             if (step == 0) begin
               if (slot < head_free) slot = head_free;
-              head_free = slot + 1;
+              head_free = slot + TAKE_SPACING;
             end
+            nominal_valid = 1'b1;
+            nominal_last = nominal;
             if (close_valid) begin
               close_valid = 1'b0;
               if (close_beat >= 0 && held[close_beat].last_slot_of_beat < slot) begin
@@ -627,7 +737,7 @@ module tb_pfc_rmrx;
               segment_open = 0;
             end
             e.close = 1'b0;
-            e.cycle = slot + int'(D_RX);
+            e.cycle = slot + int'(D_RX) - PACK;
             e.underrun = segment_open && (slot != last_slot + 1);
             if (e.underrun) exp_underrun++;
             segment_open = 1;
@@ -657,7 +767,7 @@ module tb_pfc_rmrx;
             e.ctx.tail = (step >= int'(f.desc.length));
             e.ctx.term = f.desc.term;
             e.marker = u_half.mrk;
-            e.wait_cycles = slot - cycle;
+            e.wait_cycles = slot - nominal;
             for (int lane = 0; lane < LANES; lane++) begin
               logic [LLR_W-1:0] value;
               value = u_half.llr[lane*LLR_W+:LLR_W];
@@ -714,13 +824,13 @@ module tb_pfc_rmrx;
     bit late_close;
     f = frames[frame_index];
     slot = last_slot;
-    in_time = (frame_steps > 0) && (cycle <= expected[last_step_exp].cycle - int'(D_RX));
+    in_time = (frame_steps > 0) && (cycle <= expected[last_step_exp].cycle - int'(D_RX) + PACK);
     if (close_valid) settle_close(close_slot);
     late_close = (frame_steps > 0) && (frame_steps != f.expected) && !in_time;
     if (frame_steps == 0) begin
       slot = (cycle > last_slot + 1) ? cycle : last_slot + 1;
       if (slot < head_free) slot = head_free;
-      head_free = slot + 1;
+      head_free = slot + TAKE_SPACING;
       last_slot = slot;
     end
     if (late_close) begin
@@ -770,6 +880,7 @@ module tb_pfc_rmrx;
   int got_long;
   int got_steps;
   int got_closes;
+  int max_wait_seen;
   int seed;
   string scenario;
   bit checking = 1'b1;
@@ -855,6 +966,7 @@ module tb_pfc_rmrx;
     end
     if (rst_n && checking && out_valid) begin
       got_steps++;
+      if (int'(out_step.wait_cycles) > max_wait_seen) max_wait_seen = int'(out_step.wait_cycles);
       if (exp_ptr >= expected.size() || expected[exp_ptr].close) begin
         error($sformatf("unexpected step (output %0d)", exp_ptr));
         if (exp_ptr < expected.size()) exp_ptr++;
@@ -969,6 +1081,10 @@ module tb_pfc_rmrx;
         $display("code %0d t %0d punct %h", slot, code[slot].t, code[slot].punct);
       end
     end
+    start_run();
+  endtask
+
+  task automatic start_run();
     beat_ptr = 0;
     exp_ptr = 0;
     desc_ptr = 0;
@@ -980,6 +1096,7 @@ module tb_pfc_rmrx;
     got_long = 0;
     got_steps = 0;
     got_closes = 0;
+    max_wait_seen = 0;
   endtask
 
   task automatic finish(string name);
@@ -1004,6 +1121,96 @@ module tb_pfc_rmrx;
     $display("%s: %0d beats, %0d steps, %0d closes, events o/n/u/s/l %0d/%0d/%0d/%0d/%0d, %0d errors",
              name, beats.size(), got_steps, got_closes, exp_overrun, exp_no_desc, exp_underrun,
              exp_short, exp_long, scenario_errors);
+  endtask
+
+  typedef enum int {
+    DIR_LOST_RATE,    // a lost descriptor, then a frame of another rate
+    DIR_SHORT_RATES,  // short frames back to back through all four rates
+    DIR_HALF1_CHAINS  // chains that start in half 1 at every rate, packed at line rate
+  } directed_e;
+
+  task automatic run_directed(string name, directed_e kind, bit v_last, bit paced);
+    string only;
+    int start;
+    scenario = name;
+    scenario_errors = 0;
+    if ($value$plusargs("ONLY=%s", only) && only != name) begin
+      return;
+    end
+    start = cycle + 10;
+    make_codes(60);
+    set_patterns(v_last);
+    frames.delete();
+    case (kind)
+      DIR_LOST_RATE: begin
+        for (int group = 0; group < 30; group++) begin
+          int lost_rate;
+          int next_rate;
+          lost_rate = $urandom_range(3);
+          next_rate = (lost_rate + 1 + $urandom_range(2)) % 4;
+          add_frame($urandom_range(3), 2 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
+                    FATE_NORMAL);
+          add_frame(lost_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1), FATE_LOST);
+          add_frame(next_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
+                    FATE_NORMAL);
+        end
+      end
+      DIR_SHORT_RATES: begin
+        for (int i = 0; i < 120; i++) begin
+          add_frame(i % 4, 2 + $urandom_range(1), ($urandom_range(3) == 0), $urandom_range(1),
+                    FATE_NORMAL);
+        end
+      end
+      default: begin
+        int halves_before;
+        halves_before = 0;
+        for (int round = 0; round < 3; round++) begin
+          for (int rate = 0; rate < 4; rate++) begin
+            int length;
+            // A filler chain that leaves the next frame start in half 1
+            length = 2;
+            add_frame(1 + $urandom_range(2), length, 1'b1, $urandom_range(1), FATE_NORMAL);
+            while (((halves_before + frame_half_count(frames.size() - 1)) % 2) == 0) begin
+              void'(frames.pop_back());
+              tag_next--;
+              length++;
+              add_frame(1 + $urandom_range(2), length, 1'b1, $urandom_range(1), FATE_NORMAL);
+            end
+            halves_before += frame_half_count(frames.size() - 1);
+            add_frame(rate, 4 + $urandom_range(10), 1'b0, $urandom_range(1), FATE_NORMAL);
+            halves_before += frame_half_count(frames.size() - 1);
+            add_frame((rate + round) % 4, 2 + $urandom_range(6), 1'b1, 0, FATE_NORMAL);
+            halves_before += frame_half_count(frames.size() - 1);
+          end
+        end
+      end
+    endcase
+    make_halves(0);
+    if (paced) make_paced_beats(start);
+    else make_beats(start, 10, 2, 3, 0);
+    run_model(start);
+    start_run();
+    finish(name);
+
+    // A packed stream has no gap and no wait, so the model must not expect any.
+    if (kind == DIR_HALF1_CHAINS) begin
+      foreach (expected[i]) begin
+        if (!expected[i].close && (expected[i].wait_cycles != 0 || expected[i].underrun)) begin
+          error($sformatf("model expects wait %0d, underrun %b for a packed step of tag %h",
+                          expected[i].wait_cycles, expected[i].underrun, expected[i].ctx.tag));
+          break;
+        end
+      end
+      if (got_underrun != 0 || max_wait_seen != 0) begin
+        error($sformatf("packed stream: %0d underruns, wait up to %0d", got_underrun, max_wait_seen));
+      end
+    end
+
+    srst <= 1'b1;
+    repeat (3) @(posedge clk);
+    srst <= 1'b0;
+    frames.delete();
+    repeat (2) @(posedge clk);
   endtask
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
@@ -1071,6 +1278,13 @@ module tb_pfc_rmrx;
     // One-step frames back to back, so a terminated frame often binds in the
     // cycle after the head moved and learns its tail length late.
     run_scenario("single_steps", 200, 0, 1, 80, 30, 2, 2, 0, 0, 1'b0);
+
+    run_directed("lost_then_rate", DIR_LOST_RATE, 1'b1, 1'b0);
+    run_directed("lost_then_rate_paced", DIR_LOST_RATE, 1'b0, 1'b1);
+    run_directed("short_rates", DIR_SHORT_RATES, 1'b1, 1'b1);
+    run_directed("short_rates_jitter", DIR_SHORT_RATES, 1'b0, 1'b0);
+    run_directed("half1_v_last", DIR_HALF1_CHAINS, 1'b1, 1'b1);
+    run_directed("half1_v_first", DIR_HALF1_CHAINS, 1'b0, 1'b1);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
