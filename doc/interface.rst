@@ -571,8 +571,8 @@ adds four rules to the slot rule:
   comparisons run in order, starting no earlier than the slot before its
   beat arrived.
 - Two descriptors are taken (bound or completed as lost) at least two slots
-  apart. In the slot after a take, no frame start is found to have no
-  descriptor.
+  apart. A frame start that has no descriptor is dropped without waiting
+  for this.
 - A frame with no complete step takes a slot of its own, as if it were a
   step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
   c the cycle of that beat. It is not a step, so it gets no allowance and

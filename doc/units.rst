@@ -57,10 +57,15 @@ pfc_sched_dec to pfc_rmrx
   ``ctx_t`` with the shared counter ``pfc_step_ctx``.
 
 pfc_rmrx to pfc_dec_core and pfc_time
-  ``llr_step_t`` with ``valid`` and no ready, D_RX cycles after a step's
-  slot. pfc_time delays the side information (context, marker, wait and the
-  frame flags) by the core's latency, so that it meets the decisions at
-  pfc_dout.
+  ``llr_step_t`` with ``valid`` and no ready, D_RX - 1 cycles after a step's
+  slot (D_RX counts the packing allowance). pfc_time delays the side
+  information (context, marker, wait and the frame flags) by the core's
+  latency, so that it meets the decisions at pfc_dout. Inside pfc_rmrx,
+  pfc_rmrx_buf splits beats into a window of halves, each with its TUSER
+  bits, arrival cycle and a registered comparison of its tag with the
+  descriptor head. The decision stage binds frames on those comparisons,
+  assembles and depunctures each step with the bound descriptor's rate and
+  slot, and pfc_rmrx_issue registers the step for its slot.
 
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,
