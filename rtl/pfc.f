@@ -25,6 +25,8 @@ rtl/pfc_time.sv
 rtl/pfc_synd.sv
 rtl/pfc_dout.sv
 rtl/pfc_rmrx_buf.sv
+rtl/pfc_rmrx_bind.sv
+rtl/pfc_rmrx_chain.sv
 rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
 rtl/pfc_tbl.sv

@@ -71,8 +71,6 @@ module pfc_rmrx #(
   localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
   localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
   localparam logic [M_W-1:0] SINCE_MAX = M_W'(CFG.m_max);
-  localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
-  localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
 
   typedef struct packed {
     logic [HALF_W-1:0] llr;
@@ -105,7 +103,6 @@ module pfc_rmrx #(
     logic                      first;
     logic                      erase;
     logic [M_W-1:0]            since;
-    logic [TIME_W-1:0]         wait_cycles;
     logic [HALF_W-1:0]         llr_u;
     logic [HALF_W-1:0]         llr_v;
     logic [TAG_W-1:0]          tag;
@@ -203,9 +200,6 @@ module pfc_rmrx #(
   logic frame_fresh_q;
   logic [LEN_W-1:0] data_left_q;
   logic [TAIL_W-1:0] tail_count_q;
-  logic [TAIL_W-1:0] tail_len_q;
-  logic bound_last_q;  // the frame was bound in the previous cycle with its tail unknown
-  logic head_moved_q;  // the head was taken or appeared in the previous cycle
   logic head_row_ok;  // the table row of this cycle belongs to the head
   logic [1:0] punct_q;
   logic [PHASE_W-1:0] phase_q;
@@ -214,11 +208,8 @@ module pfc_rmrx #(
   logic erase_q;
   logic broken_q;  // steps went missing since the last issued one
   logic lost_break_q;  // a descriptor was skipped since the last bind
-  logic [PHASE_W-1:0] chain_phase_q;  // start of the frame after the last consumed one
-  logic [PERIOD_W-1:0] chain_period_q;
   logic [PROC_W-1:0] frame_active_q;
   logic [pfc_pkg::OFS_W-1:0] frame_offset_q;
-  logic nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
 
   // STEP DECISION
   logic tag_equal;
@@ -229,10 +220,6 @@ module pfc_rmrx #(
   logic consume_desc;
   logic [PHASE_W-1:0] start_phase;
   logic [PERIOD_W-1:0] start_period;
-  logic [PHASE_W:0] end_sum;
-  logic end_wrap;
-  logic [PHASE_W-1:0] end_phase;
-  logic [PERIOD_W-1:0] end_period;
   logic [TAIL_W-1:0] tail_now;
 
   logic f_slot;
@@ -279,13 +266,8 @@ module pfc_rmrx #(
   logic skip2;
   logic step_ends;
   logic [2:0] step_halves;
-  logic [WIN_W-1:0] excess;
-  logic ahead_nodesc;
   logic through;  // the drop runs on through a frame with no descriptor
-  logic [WIN_W-1:0] through_start;
   logic through_open;  // and that frame goes on past the window
-  logic second_valid;
-  logic second_behind;
   logic lost_second;
   logic [1:0] skip_count;
   logic close_prev;  // the running frame ends before this cycle's frame start
@@ -306,37 +288,18 @@ module pfc_rmrx #(
   logic drop_g0;  // with the halves after it up to the next frame start
   logic [WIN_W-1:0] drop_run;
   logic plain_drop;
-  logic [WIN_W-1:0] nodesc_low;
-  logic [WIN_W-1:0] nodesc_high;
-  logic [WIN_W-1:0] nodesc_beats;
   logic nodesc_cut;
-  logic [WIN_W:0] nodesc_total;
-  logic [WIN_W-1:0] nodesc_owed_q;
   logic nodesc_pulse;
-  logic ahead_valid;
-  logic [TAG_W-1:0] ahead_tag;
   logic lost_ahead;
-  logic window_sof;
   logic lost_arrival;
   logic step_broken;
   logic run_start;
   logic [TIME_W-1:0] step_arrival;
-  logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
   logic step_due;
-  logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
-  logic [TIME_W-1:0] lag_wait;
-  logic [TIME_W-1:0] step_wait;
-  logic head_seen_q;
-  logic took_q;
   logic compare_ok;  // the registered tag comparisons refer to this head
   logic [M_W-1:0] step_since;
   logic step_erase;
 
-  // Tail length
-  // The row read for the head arrives a cycle later, so a frame bound in the
-  // cycle after the head changed learns its tail one cycle after the bind.
-  assign head_row_ok = !head_moved_q;
-  assign tail_now = bound_last_q ? rd_row.tail : tail_len_q;
 
   // Frame state seen by the decision
   // A frame that has all its steps counts as ended, and a lone half that
@@ -359,9 +322,7 @@ module pfc_rmrx #(
   // A frame of one or two halves with no descriptor before the next frame
   // start is dropped in the same cycle, since its compare takes no
   // descriptor.
-  // Only a take waits for the registered comparison. A frame start that has
-  // no descriptor is dropped on the head of this cycle, so that it never
-  // costs a slot.
+  // Only a take waits for the registered comparison.
   function automatic logic no_desc(input logic [TAG_W-1:0] tag);
     logic [TAG_W-1:0] distance;
     distance = tag - dec_head.tag;
@@ -384,61 +345,34 @@ module pfc_rmrx #(
   assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
       h3_valid;
 
-  // Lost descriptors ahead
-  // When this cycle takes no descriptor, the next frame start in the window
-  // is already compared with the head, so skipped descriptors cost no step
-  // cycle.
-  always_comb begin
-    ahead_valid = 1'b0;
-    ahead_tag   = '0;
-    for (int i = WINDOW - 1; i > 0; i--) begin
-      if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof) begin
-        ahead_valid = 1'b1;
-        ahead_tag   = window_q[i].tag;
-      end
-    end
-  end
-
-  // A frame start with no descriptor ahead of it takes nothing from the head,
-  // so the search for a lost descriptor looks past it.
-  always_comb begin
-    lost_ahead = 1'b0;
-    for (int i = WINDOW - 1; i > 0; i--) begin
-      if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof &&
-          (window_q[i].match || window_q[i].behind)) begin
-        lost_ahead = compare_ok && window_q[i].behind;
-      end
-    end
-  end
-
-  // A frame start that is taken with no other one ahead of it is compared
-  // as soon as its beat is accepted, one cycle before it reaches the window.
-  always_comb begin
-    window_sof = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(window_count_q) && window_q[i].sof && (window_q[i].match || window_q[i].behind)) begin
-        window_sof = 1'b1;
-      end
-    end
-  end
-
-  assign lost_arrival = compare_ok && arrive_first && !window_sof && !bind_now && !lost &&
-      arrive_behind;
   assign lost_any = lost || lost_arrival || lost_second;
 
   assign tag_equal = compare_ok && g0.match;
   assign tag_behind = compare_ok && g0.behind;
 
   // Chain position of the head descriptor
-  assign start_phase = dec_head_fresh ? '0 : chain_phase_q;
-  assign start_period = dec_head_fresh ? '0 : chain_period_q;
-  assign end_sum = {1'b0, start_phase} + {1'b0, dec_head_len_mod};
-  assign end_wrap = end_sum >= (PHASE_W + 1)'(code[dec_head.slot].t);
-  assign end_phase = end_wrap ? PHASE_W'(end_sum - (PHASE_W + 1)'(code[dec_head.slot].t))
-                              : PHASE_W'(end_sum);
-  assign end_period = start_period + dec_head_len_periods + PERIOD_W'(end_wrap);
-  assign rd_slot = dec_head.slot;
-  assign rd_phase = end_phase;
+  pfc_rmrx_chain #(
+      .CFG(CFG)
+  ) u_chain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .srst            (srst),
+      .head_valid      (dec_head_valid),
+      .head_slot       (dec_head.slot),
+      .head_fresh      (dec_head_fresh),
+      .head_len_mod    (dec_head_len_mod),
+      .head_len_periods(dec_head_len_periods),
+      .period_len      ({code[1].t, code[0].t}),
+      .head_bind       (bind_now),
+      .head_take       (consume_desc),
+      .rd_slot         (rd_slot),
+      .rd_phase        (rd_phase),
+      .rd_tail         (rd_row.tail),
+      .start_phase     (start_phase),
+      .start_period    (start_period),
+      .tail_now        (tail_now),
+      .head_row_ok     (head_row_ok)
+  );
 
   always_comb begin
     bind_now = 1'b0;
@@ -526,38 +460,43 @@ module pfc_rmrx #(
   end
 
   // Dropped halves
-  // A drop takes every half up to the next frame start in the window, and
-  // each beat with an LLR dropped for want of a descriptor counts once.
   assign plain_drop = drop_g0 && !g0.sof;
-  assign nodesc_low = (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? '0 :
-      (through && !go_nodesc) ? through_start : WIN_W'(skip_count);
-  assign nodesc_high = (go_nodesc || (state_q == ST_NODESC && plain_drop) || through) ? consume :
-      (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? WIN_W'(skip_count) : '0;
 
-  // Halves after a cut are dropped for the lost beat, not for want of a
-  // descriptor.
-  always_comb begin
-    logic live;
-    live = 1'b1;
-    nodesc_beats = '0;
-    nodesc_cut = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i >= int'(nodesc_low) && i < int'(nodesc_high)) begin
-        if (live && (window_q[i].beat_first || (i == int'(nodesc_low) &&
-                                                 !(i == 0 && nodesc_half_q)))) begin
-          nodesc_beats = nodesc_beats + 1'b1;
-        end
-        if (window_q[i].cut) begin
-          live = 1'b0;
-          nodesc_cut = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign nodesc_total = (WIN_W + 1)'(nodesc_owed_q) + (WIN_W + 1)'(nodesc_beats);
-  assign nodesc_pulse = (nodesc_total != '0);
-
+  pfc_rmrx_bind #(
+      .half_t(half_t),
+      .WINDOW(WINDOW)
+  ) u_bind (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .window_q      (window_q),
+      .window_count_q(window_count_q),
+      .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
+      .arrive_first  (arrive_first),
+      .arrive_behind (arrive_behind),
+      .skip_count    (skip_count),
+      .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
+      .state_nodesc  (state_q == ST_NODESC),
+      .bind_now      (bind_now),
+      .lost          (lost),
+      .take          (consume_desc),
+      .go_nodesc     (go_nodesc),
+      .drop_g0       (drop_g0),
+      .plain_drop    (plain_drop),
+      .step_ends     (step_ends),
+      .step_halves   (step_halves),
+      .consume       (consume),
+      .compare_ok    (compare_ok),
+      .lost_ahead    (lost_ahead),
+      .lost_arrival  (lost_arrival),
+      .lost_second   (lost_second),
+      .drop_run      (drop_run),
+      .through       (through),
+      .through_open  (through_open),
+      .nodesc_cut    (nodesc_cut),
+      .nodesc_pulse  (nodesc_pulse)
+  );
   assign step_end_half = need_v ? (g1.eof || g1.cut) : (g0.eof || g0.cut);
 
   // Lookahead
@@ -588,65 +527,14 @@ module pfc_rmrx #(
   assign step_short = !step_exp_last && (step_end_half || step_reveal) && !step_pending;
   assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
   assign run_start = (f_fresh && f_first) || step_broken;
-
-  // Packing allowance
-  // A run start takes the slot after the one its LLRs complete in, so a
-  // continuously packed stream never runs ahead of its own slots.
   assign step_arrival = need_v ? g1.arrival : g0.arrival;
-  assign slot_age = cycle_q - step_arrival - DECIDE_DELAY;
-  assign step_due = !run_start || (slot_age >= PACK);
-  assign lag_wait = nominal_lag_q - 1'b1;
-  assign step_wait = (run_start && (slot_age - PACK < lag_wait)) ? slot_age - PACK : lag_wait;
-  assign compare_ok = !took_q && (head_seen_q == dec_head_valid);
   assign step_since = (f_fresh && f_first) ? '0 : step_broken ? '0 : since_q;
   assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
 
   // Excess after a frame end
-  // Halves that follow a step ending its frame are dropped with the step up
-  // to the next frame start, so a long frame's excess costs no step cycle.
   assign step_ends = make_step && (step_last || (step_pending && (step_end_half || step_reveal)));
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
-  // A frame start that has no descriptor is dropped in the same way when
-  // the head is not taken in this cycle.
-  assign ahead_nodesc = ahead_valid && !bind_now && no_desc(ahead_tag);
-
-  always_comb begin
-    logic open;
-    open = 1'b1;
-    excess = '0;
-    drop_run = '0;
-    through = 1'b0;
-    through_start = '0;
-    second_valid = 1'b0;
-    second_behind = 1'b0;
-    for (int i = 1; i < WINDOW; i++) begin
-      if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) && i < int'(window_count_q)) begin
-        if (window_q[i].sof) begin
-          if (open && !through && ahead_nodesc) begin
-            through = 1'b1;
-            through_start = WIN_W'(i);
-          end else begin
-            if (open && through) begin
-              second_valid  = 1'b1;
-              second_behind = window_q[i].behind;
-            end
-            open = 1'b0;
-          end
-        end
-        if (open) begin
-          excess   = excess + 1'b1;
-          drop_run = drop_run + 1'b1;
-        end
-      end
-    end
-    through = through && (step_ends || drop_g0);
-    through_open = through && open;
-  end
-
-  // The frame start after a dropped one is compared in the same cycle.
-  assign lost_second = compare_ok && through && second_valid && second_behind && !lost;
-
-  assign consume = step_ends ? WIN_W'(step_halves) + excess :
+  assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
       make_step ? WIN_W'(2) : WIN_W'(0));
   assign consume_desc = bind_now || lost_any;
@@ -660,9 +548,6 @@ module pfc_rmrx #(
       frame_fresh_q <= 1'b0;
       data_left_q <= '0;
       tail_count_q <= '0;
-      tail_len_q <= '0;
-      bound_last_q <= 1'b0;
-      head_moved_q <= 1'b1;
       punct_q <= '0;
       phase_q <= '0;
       period_q <= '0;
@@ -670,54 +555,21 @@ module pfc_rmrx #(
       erase_q <= 1'b0;
       broken_q <= 1'b0;
       lost_break_q <= 1'b0;
-      chain_phase_q <= '0;
-      chain_period_q <= '0;
       frame_active_q <= '0;
       frame_offset_q <= '0;
-      nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= '0;
       frame_tag_q <= '0;
       frame_record_q <= '0;
       frame_slot_q <= 1'b0;
       frame_rate_q <= pfc_pkg::RATE_1_2;
       frame_term_q <= 1'b0;
-      nominal_lag_q <= '1;
-      head_seen_q <= 1'b0;
-      took_q <= 1'b1;
     end else if (srst) begin
       state_q <= ST_IDLE;
-      nominal_lag_q <= '1;
-      head_seen_q <= 1'b0;
-      took_q <= 1'b1;
-      bound_last_q <= 1'b0;
-      head_moved_q <= 1'b1;
       broken_q <= 1'b0;
       lost_break_q <= 1'b0;
       since_q <= '0;
       erase_q <= 1'b0;
-      chain_phase_q <= '0;
-      chain_period_q <= '0;
-      nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= '0;
     end else begin
-      bound_last_q <= bind_now && !head_row_ok;
-      head_moved_q <= consume_desc || !dec_head_valid;
-      head_seen_q <= dec_head_valid;
-      took_q <= consume_desc;
-      if (make_step) begin
-        nominal_lag_q <= step_wait + 1'b1;
-      end else if (nominal_lag_q != '1) begin
-        nominal_lag_q <= nominal_lag_q + 1'b1;
-      end
-      if (bound_last_q || (bind_now && head_row_ok)) begin
-        tail_len_q <= rd_row.tail;
-      end
-
       // Descriptor taken or skipped
-      if (consume_desc) begin
-        chain_phase_q  <= end_phase;
-        chain_period_q <= end_period;
-      end
       if (lost_any) begin
         lost_break_q <= 1'b1;
       end
@@ -773,10 +625,6 @@ module pfc_rmrx #(
         broken_q <= 1'b1;
       end
 
-      if (consume != '0) begin
-        nodesc_half_q <= (nodesc_high == consume) && (nodesc_high > nodesc_low) && !nodesc_cut;
-      end
-      nodesc_owed_q <= WIN_W'(nodesc_total - (WIN_W + 1)'(nodesc_pulse));
     end
   end
 
@@ -800,7 +648,6 @@ module pfc_rmrx #(
     issue.first = f_first;
     issue.erase = step_erase && (step_since != SINCE_MAX);
     issue.since = step_since;
-    issue.wait_cycles = step_wait;
     issue.llr_u = g0.llr;
     issue.llr_v = g1.llr;
     issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
@@ -823,6 +670,10 @@ module pfc_rmrx #(
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
+      .cycle            (cycle_q),
+      .in_run_start     (run_start),
+      .in_arrival       (step_arrival),
+      .in_due           (step_due),
       .in_step          (make_step),
       .in_close         (make_close || (make_step && close_prev)),
       .in_pending       (make_step && step_pending),
@@ -850,11 +701,6 @@ module pfc_rmrx #(
   assert property (@(posedge clk) disable iff (!rst_n) dec_head_bind || dec_head_lost |->
       dec_head_valid)
   else $error("pfc_rmrx: descriptor taken with none open");
-
-  a_one_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(lost) + 32'(lost_arrival) + 32'(lost_second) <= 1)
-  else $error("pfc_rmrx: two descriptor compares in one cycle");
 
   a_one_desc_action :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_head_bind && dec_head_lost))

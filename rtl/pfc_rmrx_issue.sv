@@ -11,11 +11,15 @@ module pfc_rmrx_issue #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic srst,
+    input logic [TIME_W-1:0] cycle,
 
     // Decision of the cycle
     input logic in_step,
     input logic in_close,
     input logic in_pending,  // one-step terminated frame whose tail is read now
+    input logic in_run_start,  // the step's steps-since-start count is 0
+    input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
+    output logic in_due,  // the step may take this slot
     input issue_t in_issue,
     input logic [pfc_pkg::TAIL_W-1:0] tail_now,
     input logic drop_beat,
@@ -42,6 +46,36 @@ module pfc_rmrx_issue #(
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
 
+  // SLOT RULE
+  // A run start takes the slot after the one its LLRs complete in, so a
+  // continuously packed stream never runs ahead of its own slots. The wait
+  // is counted from the nominal slot, which a run takes over from the step
+  // before it unless its own LLRs come later.
+  localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
+  localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
+
+  logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
+  logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
+  logic [TIME_W-1:0] lag_wait;
+  logic [TIME_W-1:0] step_wait;
+
+  assign slot_age = cycle - in_arrival - DECIDE_DELAY;
+  assign in_due = !in_run_start || (slot_age >= PACK);
+  assign lag_wait = nominal_lag_q - 1'b1;
+  assign step_wait = (in_run_start && (slot_age - PACK < lag_wait)) ? slot_age - PACK : lag_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nominal_lag_q <= '1;
+    end else if (srst) begin
+      nominal_lag_q <= '1;
+    end else if (in_step) begin
+      nominal_lag_q <= step_wait + 1'b1;
+    end else if (nominal_lag_q != '1) begin
+      nominal_lag_q <= nominal_lag_q + 1'b1;
+    end
+  end
+
   // STAGE B REGISTERS
   logic   b_valid;
   logic   b_close;
@@ -60,8 +94,11 @@ module pfc_rmrx_issue #(
     end
   end
 
+  logic [TIME_W-1:0] b_wait;
+
   always_ff @(posedge clk) begin
     b <= in_issue;
+    b_wait <= step_wait;
   end
 
   // STAGE C: TAIL PATCH, WAIT AND GAPS
@@ -92,7 +129,7 @@ module pfc_rmrx_issue #(
         c_long = (tail_now == '0);
       end
     end
-    c_wait = b.wait_cycles[TIME_W-1] ? '1 : WAIT_W'(b.wait_cycles);
+    c_wait = b_wait[TIME_W-1] ? '1 : WAIT_W'(b_wait);
     c_underrun = b_valid && (b.since != '0) && !out_valid;
   end
 

@@ -1,0 +1,92 @@
+// Chain position and tail length of the decoder descriptor head for pfc_rmrx.
+module pfc_rmrx_chain #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,
+
+    // Descriptor head
+    input logic head_valid,
+    input logic head_slot,
+    input logic head_fresh,
+    input logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] head_len_mod,
+    input logic [pfc_pkg::PERIOD_W-1:0] head_len_periods,
+    input logic [1:0][$clog2(CFG.t_max+1)-1:0] period_len,
+    input logic head_bind,
+    input logic head_take,  // bound or lost
+
+    // Tail length from the table port, one cycle after the address
+    output logic                                         rd_slot,
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] rd_phase,
+    input  logic [                  pfc_pkg::TAIL_W-1:0] rd_tail,
+
+    // Toward the decision
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] start_phase,
+    output logic [pfc_pkg::PERIOD_W-1:0] start_period,
+    output logic [pfc_pkg::TAIL_W-1:0] tail_now,
+    output logic head_row_ok  // the row of this cycle is the head's
+);
+
+  localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
+  localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
+  localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
+
+  logic [ PHASE_W-1:0] chain_phase_q;  // start of the frame after the last taken one
+  logic [PERIOD_W-1:0] chain_period_q;
+  logic [  TAIL_W-1:0] tail_len_q;
+  logic                bound_last_q;  // bound in the previous cycle with its tail unknown
+  logic                head_moved_q;  // the head was taken or appeared in the previous cycle
+  logic [   PHASE_W:0] end_sum;
+  logic                end_wrap;
+  logic [ PHASE_W-1:0] end_phase;
+  logic [PERIOD_W-1:0] end_period;
+
+  // CHAIN POSITION
+  assign start_phase = head_fresh ? '0 : chain_phase_q;
+  assign start_period = head_fresh ? '0 : chain_period_q;
+  assign end_sum = {1'b0, start_phase} + {1'b0, head_len_mod};
+  assign end_wrap = end_sum >= (PHASE_W + 1)'(period_len[head_slot]);
+  assign end_phase = end_wrap ? PHASE_W'(end_sum - (PHASE_W + 1)'(period_len[head_slot])) :
+      PHASE_W'(end_sum);
+  assign end_period = start_period + head_len_periods + PERIOD_W'(end_wrap);
+  assign rd_slot = head_slot;
+  assign rd_phase = end_phase;
+
+  // TAIL LENGTH
+  // The row read for the head arrives a cycle later, so a frame bound in the
+  // cycle after the head changed learns its tail one cycle after the bind.
+  assign head_row_ok = !head_moved_q;
+  assign tail_now = bound_last_q ? rd_tail : tail_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_phase_q <= '0;
+      chain_period_q <= '0;
+      tail_len_q <= '0;
+      bound_last_q <= 1'b0;
+      head_moved_q <= 1'b1;
+    end else if (srst) begin
+      chain_phase_q  <= '0;
+      chain_period_q <= '0;
+      bound_last_q   <= 1'b0;
+      head_moved_q   <= 1'b1;
+    end else begin
+      bound_last_q <= head_bind && !head_row_ok;
+      head_moved_q <= head_take || !head_valid;
+      if (bound_last_q || (head_bind && head_row_ok)) begin
+        tail_len_q <= rd_tail;
+      end
+      if (head_take) begin
+        chain_phase_q  <= end_phase;
+        chain_period_q <= end_period;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_known_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(head_take))
+  else $error("pfc_rmrx_chain: unknown take");
+
+endmodule
