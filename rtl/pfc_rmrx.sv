@@ -285,6 +285,9 @@ module pfc_rmrx #(
   logic g3_valid;
   logic go_idle;
   logic go_nodesc;
+  logic go_nodesc_take;  // the same on the registered comparison alone
+  logic drop_take;
+  logic stale_nodesc;
   logic drop_g0;  // with the halves after it up to the next frame start
   logic [WIN_W-1:0] drop_run;
   logic plain_drop;
@@ -322,14 +325,7 @@ module pfc_rmrx #(
   // A frame of one or two halves with no descriptor before the next frame
   // start is dropped in the same cycle, since its compare takes no
   // descriptor.
-  // Only a take waits for the registered comparison.
-  function automatic logic no_desc(input logic [TAG_W-1:0] tag);
-    logic [TAG_W-1:0] distance;
-    distance = tag - dec_head.tag;
-    return !dec_head_valid || ((distance != '0) && distance[TAG_W-1]);
-  endfunction
-
-  assign h0_nodesc = no_desc(h0.tag);
+  assign h0_nodesc = compare_ok && !h0.match && !h0.behind;
   assign nodesc_skip1 = h0_valid && h0.sof && h0_nodesc && h1_valid && h1.sof;
   assign nodesc_skip2 = h0_valid && h0.sof && h0_nodesc && h1_valid && !h1.sof && h2_valid &&
       h2.sof;
@@ -347,6 +343,12 @@ module pfc_rmrx #(
 
   assign lost_any = lost || lost_arrival || lost_second;
 
+  // Takes use the registered comparisons alone. In the cycle after a take
+  // those do not hold, and a frame start with no descriptor is then found
+  // on the head of this cycle, so that its drop never costs a slot.
+  assign stale_nodesc = !compare_ok && (!dec_head_valid ||
+      ((TAG_W'(g0.tag - dec_head.tag) != '0) && TAG_W'(g0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  assign go_nodesc_take = g0_valid && !bound && g0.sof && compare_ok && !g0.match && !g0.behind;
   assign tag_equal = compare_ok && g0.match;
   assign tag_behind = compare_ok && g0.behind;
 
@@ -419,7 +421,7 @@ module pfc_rmrx #(
           try_step = 1'b1;
         end else if (tag_behind) begin
           lost = 1'b1;
-        end else if (no_desc(g0.tag)) begin
+        end else if ((compare_ok && !g0.match && !g0.behind) || stale_nodesc) begin
           drop_g0   = 1'b1;
           go_nodesc = 1'b1;
         end
@@ -453,7 +455,7 @@ module pfc_rmrx #(
     end
 
     // The frame start at the head of the window is settled first
-    if (g0_valid && (!g0.sof || go_nodesc) && !close_prev && lost_ahead) begin
+    if (g0_valid && (!g0.sof || go_nodesc_take) && !close_prev && lost_ahead) begin
       lost = 1'b1;
     end
 
@@ -461,6 +463,9 @@ module pfc_rmrx #(
 
   // Dropped halves
   assign plain_drop = drop_g0 && !g0.sof;
+  assign drop_take = (close_prev && !make_step) ? go_nodesc_take :
+      ((g0_valid && !bound && (!g0.sof || go_nodesc_take)) ||
+       (try_step && need_v && (g0.eof || g0.cut || (g1_valid && g1.sof))));
 
   pfc_rmrx_bind #(
       .half_t(half_t),
@@ -483,6 +488,7 @@ module pfc_rmrx #(
       .take          (consume_desc),
       .go_nodesc     (go_nodesc),
       .drop_g0       (drop_g0),
+      .drop_take     (drop_take),
       .plain_drop    (plain_drop),
       .step_ends     (step_ends),
       .step_halves   (step_halves),

@@ -27,6 +27,7 @@ module pfc_rmrx_bind #(
     input logic                        take,          // bound or lost
     input logic                        go_nodesc,
     input logic                        drop_g0,
+    input logic                        drop_take,     // drop_g0 on the registered comparison alone
     input logic                        plain_drop,
     input logic                        step_ends,
     input logic [                 2:0] step_halves,
@@ -50,11 +51,12 @@ module pfc_rmrx_bind #(
   logic             took_q;
   logic             ahead_valid;
   logic [TAG_W-1:0] ahead_tag;
+  logic             ahead_match;
+  logic             ahead_behind;
   logic             ahead_nodesc;
+  logic             ahead_nodesc_take;  // on the registered comparison alone
   logic             window_sof;
   logic [WIN_W-1:0] through_start;
-  logic             second_valid;
-  logic             second_behind;
   logic [WIN_W-1:0] nodesc_low;
   logic [WIN_W-1:0] nodesc_high;
   logic [WIN_W-1:0] nodesc_beats;
@@ -88,12 +90,16 @@ module pfc_rmrx_bind #(
   // the search for a lost descriptor looks past it.
   always_comb begin
     ahead_valid = 1'b0;
-    ahead_tag   = '0;
-    lost_ahead  = 1'b0;
+    ahead_tag = '0;
+    ahead_match = 1'b0;
+    ahead_behind = 1'b0;
+    lost_ahead = 1'b0;
     for (int i = WINDOW - 1; i > 0; i--) begin
       if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof) begin
         ahead_valid = 1'b1;
-        ahead_tag   = window_q[i].tag;
+        ahead_tag = window_q[i].tag;
+        ahead_match = window_q[i].match;
+        ahead_behind = window_q[i].behind;
         if (window_q[i].match || window_q[i].behind) begin
           lost_ahead = compare_ok && window_q[i].behind;
         end
@@ -125,8 +131,9 @@ module pfc_rmrx_bind #(
   always_comb begin
     logic [TAG_W-1:0] distance;
     distance = ahead_tag - head_tag;
-    ahead_nodesc = ahead_valid && !bind_now &&
-        (!head_valid || ((distance != '0) && distance[TAG_W-1]));
+    ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
+    ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid && !bind_now &&
+        (!head_valid || ((distance != '0) && distance[TAG_W-1])));
   end
 
   always_comb begin
@@ -135,8 +142,6 @@ module pfc_rmrx_bind #(
     drop_run = '0;
     through = 1'b0;
     through_start = '0;
-    second_valid = 1'b0;
-    second_behind = 1'b0;
     for (int i = 1; i < WINDOW; i++) begin
       if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) &&
           i < int'(window_count_q)) begin
@@ -145,10 +150,6 @@ module pfc_rmrx_bind #(
             through = 1'b1;
             through_start = WIN_W'(i);
           end else begin
-            if (open && through) begin
-              second_valid  = 1'b1;
-              second_behind = window_q[i].behind;
-            end
             open = 1'b0;
           end
         end
@@ -161,8 +162,30 @@ module pfc_rmrx_bind #(
     through_open = through && open;
   end
 
-  // The frame start after a dropped one is compared in the same cycle.
-  assign lost_second = compare_ok && through && second_valid && second_behind && !lost;
+  // The frame start after a dropped one is compared in the same cycle. The
+  // run is traced again on the registered comparisons alone, so that no take
+  // depends on the head of this cycle.
+  always_comb begin
+    logic open;
+    logic run;
+    open = 1'b1;
+    run = 1'b0;
+    lost_second = 1'b0;
+    for (int i = 1; i < WINDOW; i++) begin
+      if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) &&
+          i < int'(window_count_q) && window_q[i].sof) begin
+        if (open && !run && ahead_nodesc_take) begin
+          run = 1'b1;
+        end else begin
+          if (open && run) begin
+            lost_second = window_q[i].behind;
+          end
+          open = 1'b0;
+        end
+      end
+    end
+    lost_second = lost_second && run && (step_ends || drop_take) && compare_ok && !lost;
+  end
 
   // NO_DESC COUNT
   // A drop takes every half up to the next frame start in the window, and
