@@ -551,7 +551,9 @@ continuously at line rate gets s(k) = n(k) for every step, so it has no gap
 and no wait, also across chain boundaries. Steps of one run whose slots are
 not consecutive leave a gap, which UNDERRUN counts once per gap. Underrun
 counts a gap only between consecutive received steps of one run, not across
-a lost, short or broken part of a chain.
+a lost, short or broken part of a chain. A gap is counted when the step
+after it enters the head, so a soft reset that flushes that step first
+leaves it uncounted.
 
 The wait field of the step starts at s(k) - n(k). Decoded out measures the
 delay of step k from cycle n(k) - P, which stands for its LLR beat, so a
@@ -575,8 +577,9 @@ adds four rules to the slot rule:
   for this.
 - A frame with no complete step takes a slot of its own, as if it were a
   step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
-  c the cycle of that beat. It is not a step, so it gets no allowance and
-  leaves n unchanged.
+  c the cycle of that beat, or later when the spacing of takes asks for it,
+  because the frame is bound in that slot. It is not a step, so it gets no
+  allowance and leaves n unchanged.
 - A close notice that no step carries takes a slot of its own, in slot
   max(c, s(k-1) + 1) with c the cycle of the beat that reveals the end.
 
