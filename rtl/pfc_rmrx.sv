@@ -57,6 +57,9 @@ module pfc_rmrx #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned HALF_W = LANES * LLR_W;
+  // A beat that finds the window nearly full goes through the buffer RAM and
+  // reaches the window two cycles late, so the window must hold a backlog and
+  // a frame being dropped at the same time.
   localparam int unsigned WINDOW = 16;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
