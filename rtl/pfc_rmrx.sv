@@ -91,8 +91,6 @@ module pfc_rmrx #(
 
   // Decision of one cycle toward the output stages
   typedef struct packed {
-    logic                      end_half;
-    logic                      reveal;
     logic                      cut;
     logic                      close_overrun;
     logic                      last;
@@ -203,7 +201,6 @@ module pfc_rmrx #(
   logic frame_fresh_q;
   logic [LEN_W-1:0] data_left_q;
   logic [TAIL_W-1:0] tail_count_q;
-  logic head_row_ok;  // the table row of this cycle belongs to the head
   logic [1:0] punct_q;
   logic [PHASE_W-1:0] phase_q;
   logic [PERIOD_W-1:0] period_q;
@@ -252,7 +249,6 @@ module pfc_rmrx #(
   logic next_valid;
   logic step_cut;
   logic step_exp_last;
-  logic step_pending;
   logic step_last;
   logic step_short;
   logic step_long;
@@ -375,8 +371,7 @@ module pfc_rmrx #(
       .rd_tail         (rd_row.tail),
       .start_phase     (start_phase),
       .start_period    (start_period),
-      .tail_now        (tail_now),
-      .head_row_ok     (head_row_ok)
+      .tail_now        (tail_now)
   );
 
   always_comb begin
@@ -524,16 +519,14 @@ module pfc_rmrx #(
   assign reveal_cut = step_reveal && !next_sof && !next_eof && next_cut;
   assign step_cut = need_v ? g1.cut : g0.cut;
   assign step_is_data = (f_data_left != '0);
-  assign step_pending = step_is_data && (f_data_left == LEN_W'(1)) && f_term && bind_now &&
-      !head_row_ok;
   assign step_exp_last = step_is_data ?
       ((f_data_left == LEN_W'(1)) &&
-       (!f_term || (bind_now ? (head_row_ok && rd_row.tail == '0) : (tail_now == '0)))) :
+       (!f_term || (bind_now ? (rd_row.tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
-  assign step_last = step_exp_last || ((step_end_half || step_reveal) && !step_pending);
+  assign step_last = step_exp_last || step_end_half || step_reveal;
   // A cut after the expected last step leaves the frame long.
   assign step_long = step_exp_last && !(need_v ? g1.eof : g0.eof);
-  assign step_short = !step_exp_last && (step_end_half || step_reveal) && !step_pending;
+  assign step_short = !step_exp_last && (step_end_half || step_reveal);
   assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
   assign run_start = (f_fresh && f_first) || step_broken;
   assign step_arrival = need_v ? g1.arrival : g0.arrival;
@@ -541,7 +534,7 @@ module pfc_rmrx #(
   assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
 
   // Excess after a frame end
-  assign step_ends = make_step && (step_last || (step_pending && (step_end_half || step_reveal)));
+  assign step_ends = make_step && step_last;
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
   assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
@@ -641,8 +634,6 @@ module pfc_rmrx #(
   issue_t issue;
 
   always_comb begin
-    issue.end_half = step_end_half;
-    issue.reveal = step_reveal;
     issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
     issue.close_overrun = close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
         (g0.cut && !g0.eof);
@@ -685,9 +676,7 @@ module pfc_rmrx #(
       .in_due           (step_due),
       .in_step          (make_step),
       .in_close         (make_close || (make_step && close_prev)),
-      .in_pending       (make_step && step_pending),
       .in_issue         (issue),
-      .tail_now         (tail_now),
       .drop_beat        (drop_beat),
       .nodesc_pulse     (nodesc_pulse),
       .out_valid        (out_valid),

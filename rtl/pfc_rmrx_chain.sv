@@ -24,8 +24,7 @@ module pfc_rmrx_chain #(
     // Toward the decision
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] start_phase,
     output logic [pfc_pkg::PERIOD_W-1:0] start_period,
-    output logic [pfc_pkg::TAIL_W-1:0] tail_now,
-    output logic head_row_ok  // the row of this cycle is the head's
+    output logic [pfc_pkg::TAIL_W-1:0] tail_now
 );
 
   localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
@@ -35,8 +34,7 @@ module pfc_rmrx_chain #(
   logic [ PHASE_W-1:0] chain_phase_q;  // start of the frame after the last taken one
   logic [PERIOD_W-1:0] chain_period_q;
   logic [  TAIL_W-1:0] tail_len_q;
-  logic                bound_last_q;  // bound in the previous cycle with its tail unknown
-  logic                head_moved_q;  // the head was taken or appeared in the previous cycle
+  logic                head_shown_q;  // the head was valid and kept in the previous cycle
   logic [   PHASE_W:0] end_sum;
   logic                end_wrap;
   logic [ PHASE_W-1:0] end_phase;
@@ -54,27 +52,24 @@ module pfc_rmrx_chain #(
   assign rd_phase = end_phase;
 
   // TAIL LENGTH
-  // The row read for the head arrives a cycle later, so a frame bound in the
-  // cycle after the head changed learns its tail one cycle after the bind.
-  assign head_row_ok = !head_moved_q;
-  assign tail_now = bound_last_q ? rd_tail : tail_len_q;
+  // The row read for the head arrives a cycle later. A bind needs a head that
+  // was shown and not taken in the previous cycle, so the row always belongs
+  // to the frame being bound.
+  assign tail_now = tail_len_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_phase_q <= '0;
       chain_period_q <= '0;
       tail_len_q <= '0;
-      bound_last_q <= 1'b0;
-      head_moved_q <= 1'b1;
+      head_shown_q <= 1'b0;
     end else if (srst) begin
       chain_phase_q  <= '0;
       chain_period_q <= '0;
-      bound_last_q   <= 1'b0;
-      head_moved_q   <= 1'b1;
+      head_shown_q   <= 1'b0;
     end else begin
-      bound_last_q <= head_bind && !head_row_ok;
-      head_moved_q <= head_take || !head_valid;
-      if (bound_last_q || (head_bind && head_row_ok)) begin
+      head_shown_q <= head_valid && !head_take;
+      if (head_bind) begin
         tail_len_q <= rd_tail;
       end
       if (head_take) begin
@@ -88,5 +83,9 @@ module pfc_rmrx_chain #(
   a_known_take :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(head_take))
   else $error("pfc_rmrx_chain: unknown take");
+
+  a_row_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) head_bind |-> head_shown_q)
+  else $error("pfc_rmrx_chain: bound before the head's table row was read");
 
 endmodule

@@ -1,4 +1,4 @@
-// Output stages of pfc_rmrx: tail patch, wait, gaps and the step register.
+// Output stages of pfc_rmrx: slot rule, wait, gaps and the step register.
 module pfc_rmrx_issue #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type issue_t = logic,
@@ -16,12 +16,10 @@ module pfc_rmrx_issue #(
     // Decision of the cycle
     input logic in_step,
     input logic in_close,
-    input logic in_pending,  // one-step terminated frame whose tail is read now
     input logic in_run_start,  // the step's steps-since-start count is 0
     input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
     output logic in_due,  // the step may take this slot
     input issue_t in_issue,
-    input logic [pfc_pkg::TAIL_W-1:0] tail_now,
     input logic drop_beat,
     input logic nodesc_pulse,
 
@@ -79,18 +77,15 @@ module pfc_rmrx_issue #(
   // STAGE B REGISTERS
   logic   b_valid;
   logic   b_close;
-  logic   b_pending;
   issue_t b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid   <= 1'b0;
-      b_close   <= 1'b0;
-      b_pending <= 1'b0;
+      b_valid <= 1'b0;
+      b_close <= 1'b0;
     end else begin
-      b_valid   <= in_step && !srst;
-      b_close   <= in_close && !srst;
-      b_pending <= in_pending && !srst;
+      b_valid <= in_step && !srst;
+      b_close <= in_close && !srst;
     end
   end
 
@@ -101,11 +96,9 @@ module pfc_rmrx_issue #(
     b_wait <= step_wait;
   end
 
-  // STAGE C: TAIL PATCH, WAIT AND GAPS
+  // STAGE C: WAIT AND GAPS
   // A gap counts only inside a run of steps, so never before a step whose
   // count restarts at a fresh start or after missing steps.
-  // A one-step terminated frame learns its tail length one cycle after it
-  // binds, so its last and long flags are settled here.
   logic              c_last;
   logic              c_short;
   logic              c_long;
@@ -113,22 +106,9 @@ module pfc_rmrx_issue #(
   logic [WAIT_W-1:0] c_wait;
 
   always_comb begin
-    c_last  = b.last;
+    c_last = b.last;
     c_short = b.short_frame;
-    c_long  = b.long_frame;
-    if (b_pending) begin
-      if (b.end_half) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-      end else if (b.reveal) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-        c_long  = (tail_now == '0);
-      end else begin
-        c_last = (tail_now == '0);
-        c_long = (tail_now == '0);
-      end
-    end
+    c_long = b.long_frame;
     c_wait = b_wait[TIME_W-1] ? '1 : WAIT_W'(b_wait);
     c_underrun = b_valid && (b.since != '0) && !out_valid;
   end
