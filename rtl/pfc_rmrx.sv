@@ -57,7 +57,10 @@ module pfc_rmrx #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned HALF_W = LANES * LLR_W;
-  localparam int unsigned WINDOW = 12;  // halves
+  // A beat that finds the window nearly full goes through the buffer RAM and
+  // reaches the window two cycles late, so the window must hold a backlog and
+  // a frame being dropped at the same time.
+  localparam int unsigned WINDOW = 16;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned LEN_W = pfc_pkg::LEN_W;
@@ -82,12 +85,12 @@ module pfc_rmrx #(
     logic              cut;
     logic              beat_first;  // half 0 of its beat
     logic              beat_last;   // the beat has no later half
+    logic              match;       // tag equals the head of the previous cycle
+    logic              behind;      // the head of the previous cycle was lost
   } half_t;
 
   // Decision of one cycle toward the output stages
   typedef struct packed {
-    logic                      end_half;
-    logic                      reveal;
     logic                      cut;
     logic                      close_overrun;
     logic                      last;
@@ -101,7 +104,6 @@ module pfc_rmrx #(
     logic                      first;
     logic                      erase;
     logic [M_W-1:0]            since;
-    logic [TIME_W-1:0]         arrival;
     logic [HALF_W-1:0]         llr_u;
     logic [HALF_W-1:0]         llr_v;
     logic [TAG_W-1:0]          tag;
@@ -139,7 +141,7 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] consume;
   logic drop_beat;
   logic arrive_first;
-  logic [TAG_W-1:0] arrive_tag;
+  logic arrive_behind;
   half_t h0;
   // verilator lint_off UNUSEDSIGNAL
   half_t h1;  // a v half, its marker and tag are not read
@@ -171,7 +173,9 @@ module pfc_rmrx #(
       .consume       (consume),
       .drop_beat     (drop_beat),
       .arrive_first  (arrive_first),
-      .arrive_tag    (arrive_tag)
+      .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
+      .arrive_behind (arrive_behind)
   );
 
   assign h0 = window_q[0];
@@ -197,10 +201,6 @@ module pfc_rmrx #(
   logic frame_fresh_q;
   logic [LEN_W-1:0] data_left_q;
   logic [TAIL_W-1:0] tail_count_q;
-  logic [TAIL_W-1:0] tail_len_q;
-  logic bound_last_q;  // the frame was bound in the previous cycle with its tail unknown
-  logic head_moved_q;  // the head was taken or appeared in the previous cycle
-  logic head_row_ok;  // the table row of this cycle belongs to the head
   logic [1:0] punct_q;
   logic [PHASE_W-1:0] phase_q;
   logic [PERIOD_W-1:0] period_q;
@@ -208,11 +208,8 @@ module pfc_rmrx #(
   logic erase_q;
   logic broken_q;  // steps went missing since the last issued one
   logic lost_break_q;  // a descriptor was skipped since the last bind
-  logic [PHASE_W-1:0] chain_phase_q;  // start of the frame after the last consumed one
-  logic [PERIOD_W-1:0] chain_period_q;
   logic [PROC_W-1:0] frame_active_q;
   logic [pfc_pkg::OFS_W-1:0] frame_offset_q;
-  logic nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
 
   // STEP DECISION
   logic tag_equal;
@@ -223,10 +220,6 @@ module pfc_rmrx #(
   logic consume_desc;
   logic [PHASE_W-1:0] start_phase;
   logic [PERIOD_W-1:0] start_period;
-  logic [PHASE_W:0] end_sum;
-  logic end_wrap;
-  logic [PHASE_W-1:0] end_phase;
-  logic [PERIOD_W-1:0] end_period;
   logic [TAIL_W-1:0] tail_now;
 
   logic f_slot;
@@ -256,7 +249,6 @@ module pfc_rmrx #(
   logic next_valid;
   logic step_cut;
   logic step_exp_last;
-  logic step_pending;
   logic step_last;
   logic step_short;
   logic step_long;
@@ -273,13 +265,8 @@ module pfc_rmrx #(
   logic skip2;
   logic step_ends;
   logic [2:0] step_halves;
-  logic [WIN_W-1:0] excess;
-  logic ahead_nodesc;
   logic through;  // the drop runs on through a frame with no descriptor
-  logic [WIN_W-1:0] through_start;
   logic through_open;  // and that frame goes on past the window
-  logic second_valid;
-  logic [TAG_W-1:0] second_tag;
   logic lost_second;
   logic [1:0] skip_count;
   logic close_prev;  // the running frame ends before this cycle's frame start
@@ -297,30 +284,24 @@ module pfc_rmrx #(
   logic g3_valid;
   logic go_idle;
   logic go_nodesc;
+  logic go_nodesc_take;  // the same on the registered comparison alone
+  logic drop_take;
+  logic stale_nodesc;
   logic drop_g0;  // with the halves after it up to the next frame start
   logic [WIN_W-1:0] drop_run;
   logic plain_drop;
-  logic [WIN_W-1:0] nodesc_low;
-  logic [WIN_W-1:0] nodesc_high;
-  logic [WIN_W-1:0] nodesc_beats;
   logic nodesc_cut;
-  logic [WIN_W:0] nodesc_total;
-  logic [WIN_W-1:0] nodesc_owed_q;
   logic nodesc_pulse;
-  logic ahead_valid;
-  logic [TAG_W-1:0] ahead_tag;
   logic lost_ahead;
-  logic window_sof;
   logic lost_arrival;
   logic step_broken;
+  logic run_start;
+  logic [TIME_W-1:0] step_arrival;
+  logic step_due;
+  logic compare_ok;  // the registered tag comparisons refer to this head
   logic [M_W-1:0] step_since;
   logic step_erase;
 
-  // Tail length
-  // The row read for the head arrives a cycle later, so a frame bound in the
-  // cycle after the head changed learns its tail one cycle after the bind.
-  assign head_row_ok = !head_moved_q;
-  assign tail_now = bound_last_q ? rd_row.tail : tail_len_q;
 
   // Frame state seen by the decision
   // A frame that has all its steps counts as ended, and a lone half that
@@ -343,8 +324,7 @@ module pfc_rmrx #(
   // A frame of one or two halves with no descriptor before the next frame
   // start is dropped in the same cycle, since its compare takes no
   // descriptor.
-  assign h0_nodesc = !dec_head_valid || ((h0.tag != dec_head.tag) &&
-      (TAG_W'(h0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  assign h0_nodesc = compare_ok && !h0.match && !h0.behind;
   assign nodesc_skip1 = h0_valid && h0.sof && h0_nodesc && h1_valid && h1.sof;
   assign nodesc_skip2 = h0_valid && h0.sof && h0_nodesc && h1_valid && !h1.sof && h2_valid &&
       h2.sof;
@@ -360,54 +340,39 @@ module pfc_rmrx #(
   assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
       h3_valid;
 
-  // Lost descriptors ahead
-  // When this cycle takes no descriptor, the next frame start in the window
-  // is already compared with the head, so skipped descriptors cost no step
-  // cycle.
-  always_comb begin
-    ahead_valid = 1'b0;
-    ahead_tag   = '0;
-    for (int i = WINDOW - 1; i > 0; i--) begin
-      if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof) begin
-        ahead_valid = 1'b1;
-        ahead_tag   = window_q[i].tag;
-      end
-    end
-  end
-
-  assign lost_ahead = ahead_valid && dec_head_valid && (ahead_tag != dec_head.tag) &&
-      !(TAG_W'(ahead_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
-
-  // A frame start that is taken with no other one ahead of it is compared
-  // as soon as its beat is accepted, one cycle before it reaches the window.
-  always_comb begin
-    window_sof = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(window_count_q) && window_q[i].sof && !(i == int'(skip_count) && go_nodesc) &&
-          !(i == 0 && (nodesc_skip1 || nodesc_skip2))) begin
-        window_sof = 1'b1;
-      end
-    end
-  end
-
-  assign lost_arrival = arrive_first && !window_sof && !bind_now && !lost && dec_head_valid &&
-      (arrive_tag != dec_head.tag) &&
-      !(TAG_W'(arrive_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
   assign lost_any = lost || lost_arrival || lost_second;
 
-  assign tag_equal = (g0.tag == dec_head.tag);
-  assign tag_behind = !tag_equal && !(TAG_W'(g0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
+  // Takes use the registered comparisons alone. In the cycle after a take
+  // those do not hold, and a frame start with no descriptor is then found
+  // on the head of this cycle, so that its drop never costs a slot.
+  assign stale_nodesc = !compare_ok && (!dec_head_valid ||
+      ((TAG_W'(g0.tag - dec_head.tag) != '0) && TAG_W'(g0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  assign go_nodesc_take = g0_valid && !bound && g0.sof && compare_ok && !g0.match && !g0.behind;
+  assign tag_equal = compare_ok && g0.match;
+  assign tag_behind = compare_ok && g0.behind;
 
   // Chain position of the head descriptor
-  assign start_phase = dec_head_fresh ? '0 : chain_phase_q;
-  assign start_period = dec_head_fresh ? '0 : chain_period_q;
-  assign end_sum = {1'b0, start_phase} + {1'b0, dec_head_len_mod};
-  assign end_wrap = end_sum >= (PHASE_W + 1)'(code[dec_head.slot].t);
-  assign end_phase = end_wrap ? PHASE_W'(end_sum - (PHASE_W + 1)'(code[dec_head.slot].t))
-                              : PHASE_W'(end_sum);
-  assign end_period = start_period + dec_head_len_periods + PERIOD_W'(end_wrap);
-  assign rd_slot = dec_head.slot;
-  assign rd_phase = end_phase;
+  pfc_rmrx_chain #(
+      .CFG(CFG)
+  ) u_chain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .srst            (srst),
+      .head_valid      (dec_head_valid),
+      .head_slot       (dec_head.slot),
+      .head_fresh      (dec_head_fresh),
+      .head_len_mod    (dec_head_len_mod),
+      .head_len_periods(dec_head_len_periods),
+      .period_len      ({code[1].t, code[0].t}),
+      .head_bind       (bind_now),
+      .head_take       (consume_desc),
+      .rd_slot         (rd_slot),
+      .rd_phase        (rd_phase),
+      .rd_tail         (rd_row.tail),
+      .start_phase     (start_phase),
+      .start_period    (start_period),
+      .tail_now        (tail_now)
+  );
 
   always_comb begin
     bind_now = 1'b0;
@@ -450,11 +415,11 @@ module pfc_rmrx #(
       if (bound) begin
         try_step = 1'b1;
       end else if (g0.sof) begin
-        if (dec_head_valid && tag_equal) begin
+        if (tag_equal) begin
           try_step = 1'b1;
-        end else if (dec_head_valid && tag_behind) begin
+        end else if (tag_behind) begin
           lost = 1'b1;
-        end else begin
+        end else if ((compare_ok && !g0.match && !g0.behind) || stale_nodesc) begin
           drop_g0   = 1'b1;
           go_nodesc = 1'b1;
         end
@@ -472,7 +437,7 @@ module pfc_rmrx #(
         make_close = 1'b1;
         drop_g0 = 1'b1;
         go_idle = 1'b1;
-      end else if (!need_v || g1_valid) begin
+      end else if ((!need_v || g1_valid) && step_due) begin
         bind_now  = !bound;
         make_step = 1'b1;
       end
@@ -488,45 +453,54 @@ module pfc_rmrx #(
     end
 
     // The frame start at the head of the window is settled first
-    if (g0_valid && (!g0.sof || go_nodesc) && !close_prev && lost_ahead) begin
+    if (g0_valid && (!g0.sof || go_nodesc_take) && !close_prev && lost_ahead) begin
       lost = 1'b1;
     end
 
   end
 
   // Dropped halves
-  // A drop takes every half up to the next frame start in the window, and
-  // each beat with an LLR dropped for want of a descriptor counts once.
   assign plain_drop = drop_g0 && !g0.sof;
-  assign nodesc_low = (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? '0 :
-      (through && !go_nodesc) ? through_start : WIN_W'(skip_count);
-  assign nodesc_high = (go_nodesc || (state_q == ST_NODESC && plain_drop) || through) ? consume :
-      (state_q == ST_NODESC || nodesc_skip1 || nodesc_skip2) ? WIN_W'(skip_count) : '0;
+  assign drop_take = (close_prev && !make_step) ? go_nodesc_take :
+      ((g0_valid && !bound && (!g0.sof || go_nodesc_take)) ||
+       (try_step && need_v && (g0.eof || g0.cut || (g1_valid && g1.sof))));
 
-  // Halves after a cut are dropped for the lost beat, not for want of a
-  // descriptor.
-  always_comb begin
-    logic live;
-    live = 1'b1;
-    nodesc_beats = '0;
-    nodesc_cut = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i >= int'(nodesc_low) && i < int'(nodesc_high)) begin
-        if (live && (window_q[i].beat_first || (i == int'(nodesc_low) &&
-                                                 !(i == 0 && nodesc_half_q)))) begin
-          nodesc_beats = nodesc_beats + 1'b1;
-        end
-        if (window_q[i].cut) begin
-          live = 1'b0;
-          nodesc_cut = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign nodesc_total = (WIN_W + 1)'(nodesc_owed_q) + (WIN_W + 1)'(nodesc_beats);
-  assign nodesc_pulse = (nodesc_total != '0);
-
+  pfc_rmrx_bind #(
+      .half_t(half_t),
+      .WINDOW(WINDOW)
+  ) u_bind (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srst          (srst),
+      .window_q      (window_q),
+      .window_count_q(window_count_q),
+      .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
+      .arrive_first  (arrive_first),
+      .arrive_behind (arrive_behind),
+      .skip_count    (skip_count),
+      .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
+      .state_nodesc  (state_q == ST_NODESC),
+      .bind_now      (bind_now),
+      .lost          (lost),
+      .take          (consume_desc),
+      .go_nodesc     (go_nodesc),
+      .drop_g0       (drop_g0),
+      .drop_take     (drop_take),
+      .plain_drop    (plain_drop),
+      .step_ends     (step_ends),
+      .step_halves   (step_halves),
+      .consume       (consume),
+      .compare_ok    (compare_ok),
+      .lost_ahead    (lost_ahead),
+      .lost_arrival  (lost_arrival),
+      .lost_second   (lost_second),
+      .drop_run      (drop_run),
+      .through       (through),
+      .through_open  (through_open),
+      .nodesc_cut    (nodesc_cut),
+      .nodesc_pulse  (nodesc_pulse)
+  );
   assign step_end_half = need_v ? (g1.eof || g1.cut) : (g0.eof || g0.cut);
 
   // Lookahead
@@ -545,68 +519,24 @@ module pfc_rmrx #(
   assign reveal_cut = step_reveal && !next_sof && !next_eof && next_cut;
   assign step_cut = need_v ? g1.cut : g0.cut;
   assign step_is_data = (f_data_left != '0);
-  assign step_pending = step_is_data && (f_data_left == LEN_W'(1)) && f_term && bind_now &&
-      !head_row_ok;
   assign step_exp_last = step_is_data ?
       ((f_data_left == LEN_W'(1)) &&
-       (!f_term || (bind_now ? (head_row_ok && rd_row.tail == '0) : (tail_now == '0)))) :
+       (!f_term || (bind_now ? (rd_row.tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
-  assign step_last = step_exp_last || ((step_end_half || step_reveal) && !step_pending);
+  assign step_last = step_exp_last || step_end_half || step_reveal;
   // A cut after the expected last step leaves the frame long.
   assign step_long = step_exp_last && !(need_v ? g1.eof : g0.eof);
-  assign step_short = !step_exp_last && (step_end_half || step_reveal) && !step_pending;
-  assign step_broken = broken_q || (bind_now && lost_break_q) || close_prev;
+  assign step_short = !step_exp_last && (step_end_half || step_reveal);
+  assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
+  assign run_start = (f_fresh && f_first) || step_broken;
+  assign step_arrival = need_v ? g1.arrival : g0.arrival;
   assign step_since = (f_fresh && f_first) ? '0 : step_broken ? '0 : since_q;
   assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
 
   // Excess after a frame end
-  // Halves that follow a step ending its frame are dropped with the step up
-  // to the next frame start, so a long frame's excess costs no step cycle.
-  assign step_ends = make_step && (step_last || (step_pending && (step_end_half || step_reveal)));
+  assign step_ends = make_step && step_last;
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
-  // A frame start that has no descriptor is dropped in the same way when
-  // the head is not taken in this cycle.
-  assign ahead_nodesc = ahead_valid && !bind_now && (!dec_head_valid ||
-      ((ahead_tag != dec_head.tag) && (TAG_W'(ahead_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)))));
-
-  always_comb begin
-    logic open;
-    open = 1'b1;
-    excess = '0;
-    drop_run = '0;
-    through = 1'b0;
-    through_start = '0;
-    second_valid = 1'b0;
-    second_tag = '0;
-    for (int i = 1; i < WINDOW; i++) begin
-      if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) && i < int'(window_count_q)) begin
-        if (window_q[i].sof) begin
-          if (open && !through && ahead_nodesc) begin
-            through = 1'b1;
-            through_start = WIN_W'(i);
-          end else begin
-            if (open && through) begin
-              second_valid = 1'b1;
-              second_tag   = window_q[i].tag;
-            end
-            open = 1'b0;
-          end
-        end
-        if (open) begin
-          excess   = excess + 1'b1;
-          drop_run = drop_run + 1'b1;
-        end
-      end
-    end
-    through = through && (step_ends || drop_g0);
-    through_open = through && open;
-  end
-
-  // The frame start after a dropped one is compared in the same cycle.
-  assign lost_second = through && second_valid && dec_head_valid && (second_tag != dec_head.tag) &&
-      !(TAG_W'(second_tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1)));
-
-  assign consume = step_ends ? WIN_W'(step_halves) + excess :
+  assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
       make_step ? WIN_W'(2) : WIN_W'(0));
   assign consume_desc = bind_now || lost_any;
@@ -620,9 +550,6 @@ module pfc_rmrx #(
       frame_fresh_q <= 1'b0;
       data_left_q <= '0;
       tail_count_q <= '0;
-      tail_len_q <= '0;
-      bound_last_q <= 1'b0;
-      head_moved_q <= 1'b1;
       punct_q <= '0;
       phase_q <= '0;
       period_q <= '0;
@@ -630,12 +557,8 @@ module pfc_rmrx #(
       erase_q <= 1'b0;
       broken_q <= 1'b0;
       lost_break_q <= 1'b0;
-      chain_phase_q <= '0;
-      chain_period_q <= '0;
       frame_active_q <= '0;
       frame_offset_q <= '0;
-      nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= '0;
       frame_tag_q <= '0;
       frame_record_q <= '0;
       frame_slot_q <= 1'b0;
@@ -643,28 +566,12 @@ module pfc_rmrx #(
       frame_term_q <= 1'b0;
     end else if (srst) begin
       state_q <= ST_IDLE;
-      bound_last_q <= 1'b0;
-      head_moved_q <= 1'b1;
       broken_q <= 1'b0;
       lost_break_q <= 1'b0;
       since_q <= '0;
       erase_q <= 1'b0;
-      chain_phase_q <= '0;
-      chain_period_q <= '0;
-      nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= '0;
     end else begin
-      bound_last_q <= bind_now && !head_row_ok;
-      head_moved_q <= consume_desc || !dec_head_valid;
-      if (bound_last_q || (bind_now && head_row_ok)) begin
-        tail_len_q <= rd_row.tail;
-      end
-
       // Descriptor taken or skipped
-      if (consume_desc) begin
-        chain_phase_q  <= end_phase;
-        chain_period_q <= end_period;
-      end
       if (lost_any) begin
         lost_break_q <= 1'b1;
       end
@@ -720,10 +627,6 @@ module pfc_rmrx #(
         broken_q <= 1'b1;
       end
 
-      if (consume != '0) begin
-        nodesc_half_q <= (nodesc_high == consume) && (nodesc_high > nodesc_low) && !nodesc_cut;
-      end
-      nodesc_owed_q <= WIN_W'(nodesc_total - (WIN_W + 1)'(nodesc_pulse));
     end
   end
 
@@ -731,8 +634,6 @@ module pfc_rmrx #(
   issue_t issue;
 
   always_comb begin
-    issue.end_half = step_end_half;
-    issue.reveal = step_reveal;
     issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
     issue.close_overrun = close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
         (g0.cut && !g0.eof);
@@ -747,7 +648,6 @@ module pfc_rmrx #(
     issue.first = f_first;
     issue.erase = step_erase && (step_since != SINCE_MAX);
     issue.since = step_since;
-    issue.arrival = need_v ? g1.arrival : g0.arrival;
     issue.llr_u = g0.llr;
     issue.llr_v = g1.llr;
     issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
@@ -771,11 +671,12 @@ module pfc_rmrx #(
       .rst_n            (rst_n),
       .srst             (srst),
       .cycle            (cycle_q),
+      .in_run_start     (run_start),
+      .in_arrival       (step_arrival),
+      .in_due           (step_due),
       .in_step          (make_step),
       .in_close         (make_close || (make_step && close_prev)),
-      .in_pending       (make_step && step_pending),
       .in_issue         (issue),
-      .tail_now         (tail_now),
       .drop_beat        (drop_beat),
       .nodesc_pulse     (nodesc_pulse),
       .out_valid        (out_valid),
@@ -798,11 +699,6 @@ module pfc_rmrx #(
   assert property (@(posedge clk) disable iff (!rst_n) dec_head_bind || dec_head_lost |->
       dec_head_valid)
   else $error("pfc_rmrx: descriptor taken with none open");
-
-  a_one_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(lost) + 32'(lost_arrival) + 32'(lost_second) <= 1)
-  else $error("pfc_rmrx: two descriptor compares in one cycle");
 
   a_one_desc_action :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_head_bind && dec_head_lost))

@@ -1,4 +1,4 @@
-// Output stages of pfc_rmrx: tail patch, wait, gaps and the step register.
+// Output stages of pfc_rmrx: slot rule, wait, gaps and the step register.
 module pfc_rmrx_issue #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type issue_t = logic,
@@ -16,9 +16,10 @@ module pfc_rmrx_issue #(
     // Decision of the cycle
     input logic in_step,
     input logic in_close,
-    input logic in_pending,  // one-step terminated frame whose tail is read now
+    input logic in_run_start,  // the step's steps-since-start count is 0
+    input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
+    output logic in_due,  // the step may take this slot
     input issue_t in_issue,
-    input logic [pfc_pkg::TAIL_W-1:0] tail_now,
     input logic drop_beat,
     input logic nodesc_pulse,
 
@@ -38,64 +39,77 @@ module pfc_rmrx_issue #(
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned LLR_W = pfc_pkg::LLR_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
-  // Beat on the port to the step leaving the output register, with no backlog
-  localparam int unsigned PIPE_DELAY = pfc_pkg::D_RX;
+  // Slot to the step leaving the output register
+  localparam int unsigned PIPE_DELAY = pfc_pkg::D_RX - 1;
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
+
+  // SLOT RULE
+  // A run start takes the slot after the one its LLRs complete in, so a
+  // continuously packed stream never runs ahead of its own slots. The wait
+  // is counted from the nominal slot, which a run takes over from the step
+  // before it unless its own LLRs come later.
+  localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
+  localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
+
+  logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
+  logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
+  logic [TIME_W-1:0] lag_wait;
+  logic [TIME_W-1:0] step_wait;
+
+  assign slot_age = cycle - in_arrival - DECIDE_DELAY;
+  assign in_due = !in_run_start || (slot_age >= PACK);
+  assign lag_wait = nominal_lag_q - 1'b1;
+  assign step_wait = (in_run_start && (slot_age - PACK < lag_wait)) ? slot_age - PACK : lag_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nominal_lag_q <= '1;
+    end else if (srst) begin
+      nominal_lag_q <= '1;
+    end else if (in_step) begin
+      nominal_lag_q <= step_wait + 1'b1;
+    end else if (nominal_lag_q != '1) begin
+      nominal_lag_q <= nominal_lag_q + 1'b1;
+    end
+  end
 
   // STAGE B REGISTERS
   logic   b_valid;
   logic   b_close;
-  logic   b_pending;
   issue_t b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid   <= 1'b0;
-      b_close   <= 1'b0;
-      b_pending <= 1'b0;
+      b_valid <= 1'b0;
+      b_close <= 1'b0;
     end else begin
-      b_valid   <= in_step && !srst;
-      b_close   <= in_close && !srst;
-      b_pending <= in_pending && !srst;
+      b_valid <= in_step && !srst;
+      b_close <= in_close && !srst;
     end
   end
 
+  logic [TIME_W-1:0] b_wait;
+
   always_ff @(posedge clk) begin
     b <= in_issue;
+    b_wait <= step_wait;
   end
 
-  // STAGE C: TAIL PATCH, WAIT AND GAPS
+  // STAGE C: WAIT AND GAPS
   // A gap counts only inside a run of steps, so never before a step whose
   // count restarts at a fresh start or after missing steps.
-  // A one-step terminated frame learns its tail length one cycle after it
-  // binds, so its last and long flags are settled here.
   logic              c_last;
   logic              c_short;
   logic              c_long;
   logic              c_underrun;
-  logic [TIME_W-1:0] c_age;
   logic [WAIT_W-1:0] c_wait;
 
   always_comb begin
-    c_last  = b.last;
+    c_last = b.last;
     c_short = b.short_frame;
-    c_long  = b.long_frame;
-    if (b_pending) begin
-      if (b.end_half) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-      end else if (b.reveal) begin
-        c_last  = 1'b1;
-        c_short = (tail_now != '0);
-        c_long  = (tail_now == '0);
-      end else begin
-        c_last = (tail_now == '0);
-        c_long = (tail_now == '0);
-      end
-    end
-    c_age = cycle - b.arrival - TIME_W'(PIPE_DELAY - 1);
-    c_wait = c_age[TIME_W-1] ? '1 : WAIT_W'(c_age);
+    c_long = b.long_frame;
+    c_wait = b_wait[TIME_W-1] ? '1 : WAIT_W'(b_wait);
     c_underrun = b_valid && (b.since != '0) && !out_valid;
   end
 
@@ -184,10 +198,10 @@ module pfc_rmrx_issue #(
   assert property (@(posedge clk) disable iff (!rst_n) short_total <= 3'd3)
   else $error("pfc_rmrx: short frame count overflow");
 
-  // The stages from the port to the output register are fixed at five.
+  // The stages from the slot to the output register are fixed at five.
   initial begin
     assert (PIPE_DELAY == 5)
-    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages", PIPE_DELAY);
+    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages after the allowance", PIPE_DELAY);
   end
 
 endmodule
