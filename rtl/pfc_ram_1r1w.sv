@@ -1,7 +1,14 @@
 // Two-port RAM with one write and one read port, read data one cycle later.
 module pfc_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned WIDTH = 64,
+`ifdef PFC_ASAP7_LAYOUT
+    parameter int unsigned MACRO_MIN_BITS = 512
+`elsif PFC_ASAP7_MACROS
+    parameter int unsigned MACRO_MIN_BITS = 4097
+`else
+    parameter int unsigned MACRO_MIN_BITS = 0  // flops only
+`endif
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -13,12 +20,31 @@ module pfc_ram_1r1w #(
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-`ifdef PFC_ASAP7_MACROS
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_LIMIT;
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
+  localparam bit USE_MACRO = (MACRO_MIN_BITS != 0) && (DEPTH * WIDTH >= MACRO_MIN_BITS);
+
+  // MACRO SHAPES
+  // Footprints are the LEF outlines in um2 with the 2 um placement halo on
+  // every side.
+  localparam int unsigned SHAPES = 3;
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{32, 64, 128};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{46, 64, 64};
+  localparam int unsigned FOOTPRINT[SHAPES] = '{210, 396, 465};
+
+  function automatic int unsigned pick_shape();
+    int unsigned best_cost = '1;
+    int unsigned best = 0;
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      int unsigned rows;
+      int unsigned columns;
+      rows = (DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape];
+      columns = (WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape];
+      if (rows * columns * FOOTPRINT[shape] < best_cost) begin
+        best_cost = rows * columns * FOOTPRINT[shape];
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
 
   if (!USE_MACRO) begin : g_model
 
@@ -41,9 +67,9 @@ module pfc_ram_1r1w #(
 
   end else begin : g_macro
 
-    // MACRO SHAPE
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
-    localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int unsigned SHAPE = pick_shape();
+    localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -80,6 +106,9 @@ module pfc_ram_1r1w #(
     assign wdata_padded = PADDED_W'(wdata);
 
     // TILES
+    // A read of the word being written in the same cycle is taken to return
+    // the old word, as in the behavioral array. The macro libraries do not
+    // say, so the macro models follow this rule.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_we;
       logic row_re;
@@ -92,43 +121,47 @@ module pfc_ram_1r1w #(
         assign tile_wdata = wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
-        if (MACRO_DEPTH == 32) begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (macro_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_re),
-              .raddr_in (macro_raddr),
-              .rdata_out(tile_rdata)
-          );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (macro_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_re),
-              .raddr_in (macro_raddr),
-              .rdata_out(tile_rdata)
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (macro_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_re),
-              .raddr_in (macro_raddr),
-              .rdata_out(tile_rdata)
-          );
-        end
+        case (SHAPE)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          2: begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
       end
     end
 

@@ -1,7 +1,14 @@
 // Single-port RAM, one access per cycle, read data one cycle later.
 module pfc_ram_sp #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 256
+    parameter int unsigned WIDTH = 256,
+`ifdef PFC_ASAP7_LAYOUT
+    parameter int unsigned MACRO_MIN_BITS = 512
+`elsif PFC_ASAP7_MACROS
+    parameter int unsigned MACRO_MIN_BITS = 4097
+`else
+    parameter int unsigned MACRO_MIN_BITS = 0  // flops only
+`endif
 ) (
     input  logic                     clk,
     input  logic                     en,
@@ -12,12 +19,32 @@ module pfc_ram_sp #(
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-`ifdef PFC_ASAP7_MACROS
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_LIMIT;
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
+  localparam bit USE_MACRO = (MACRO_MIN_BITS != 0) && (DEPTH * WIDTH >= MACRO_MIN_BITS);
+
+  // MACRO SHAPES
+  // Footprints are the LEF outlines in um2 with the 2 um placement halo on
+  // every side, so a few small tiles can beat one large one. The 64x256
+  // macro is left out because a row of 64x28 tiles is always smaller.
+  localparam int unsigned SHAPES = 8;
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{21, 25, 28, 64, 32, 34, 256, 39};
+  localparam int unsigned FOOTPRINT[SHAPES] = '{145, 171, 186, 530, 569, 595, 3278, 4151};
+
+  function automatic int unsigned pick_shape();
+    int unsigned best_cost = '1;
+    int unsigned best = 0;
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      int unsigned rows;
+      int unsigned columns;
+      rows = (DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape];
+      columns = (WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape];
+      if (rows * columns * FOOTPRINT[shape] < best_cost) begin
+        best_cost = rows * columns * FOOTPRINT[shape];
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
 
   if (!USE_MACRO) begin : g_model
 
@@ -38,13 +65,9 @@ module pfc_ram_sp #(
 
   end else begin : g_macro
 
-    // MACRO SHAPE
-    // Shallow arrays take 64x256 tiles, mid-depth ones 128x64, and deep
-    // ones a column of 256-word tiles, narrow or wide by the data width.
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 128) ? 128 : 256;
-    localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 64) ? 256 :
-                                          (MACRO_DEPTH == 128) ? 64 :
-                                          (WIDTH > 64) ? 256 : 32;
+    localparam int unsigned SHAPE = pick_shape();
+    localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -85,43 +108,88 @@ module pfc_ram_sp #(
         assign tile_wdata = wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
-        if (MACRO_DEPTH == 64) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (tile_wdata),
-              .rd_out (tile_rdata)
-          );
-        end else if (MACRO_DEPTH == 128) begin : g_128x64
-          fakeram7_128x64 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (tile_wdata),
-              .rd_out (tile_rdata)
-          );
-        end else if (MACRO_WIDTH == 256) begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (tile_wdata),
-              .rd_out (tile_rdata)
-          );
-        end else begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (tile_wdata),
-              .rd_out (tile_rdata)
-          );
-        end
+        case (SHAPE)
+          0: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          1: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          2: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          3: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          4: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          5: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          6: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          7: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+        endcase
       end
     end
 
