@@ -103,13 +103,15 @@ formal-deep:
 	  && echo "formal: pfc_banks bmc_two passed" || { tail -20 $(BUILD)/formal/bmc_two.log; echo "formal: pfc_banks bmc_two failed"; exit 1; }
 
 # SYNTHESIS (outside CI)
-# The code-table and output-FIFO flop arrays exceed the flow's memory guard,
-# so the guard is raised here until they move behind the RAM wrappers.
+# Both builds keep the module hierarchy, so that each unit is mapped once and
+# the cells are reported by unit. The code-table and output-FIFO flop arrays
+# exceed the flow's memory guard, so the guard is raised here until they
+# move behind the RAM wrappers.
 synth:
-	@syn/synth.sh pfc_top SYNTH_MEMORY_MAX_BITS=32768
+	@syn/synth.sh pfc_top SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=32768
 
 synth-layout:
-	@syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768
+	@syn/synth.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_OPT_HIER=1 SYNTH_MEMORY_MAX_BITS=32768
 
 # MUTANTS
 mutants:

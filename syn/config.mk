@@ -9,12 +9,18 @@ PFC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(PFC_ROOT)/,$(shell cat $(PFC_ROOT)/rtl/pfc.f)) \
                        $(sort $(wildcard $(PFC_ROOT)/syn/units/*.sv))
 export VERILOG_DEFINES = -D PFC_ASAP7_MACROS
+# The layout build maps every array from 512 bits up to macros, so that its
+# standard cells fit one layout run.
+ifeq ($(DESIGN_NAME),pfc_top_layout)
+export VERILOG_DEFINES += -D PFC_ASAP7_LAYOUT
+endif
 export SDC_FILE = $(PFC_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+export SYNTH_CANONICALIZE_TCL = $(PFC_ROOT)/syn/canonicalize.tcl
 
 # CORNERS
 export CORNER = WC
@@ -24,7 +30,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
 # Every shape that pfc_ram_sp and pfc_ram_1r1w can pick is listed.
-PFC_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 \
+PFC_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PFC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PFC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

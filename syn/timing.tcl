@@ -7,6 +7,10 @@ report_design_area
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -max -digits 1
+foreach {corner delay} {WC max BC min} {
+  set path [lindex [find_timing_paths -path_delay $delay -corner $corner] 0]
+  puts "$corner $delay slack [format %.1f [get_property $path slack]]"
+}
 set reg_paths [find_timing_paths -path_delay max -from [all_registers] -to [all_registers]]
 if {[llength $reg_paths] > 0} {
   puts "register to register slack [format %.1f [get_property [lindex $reg_paths 0] slack]]"
