@@ -4,8 +4,8 @@ Synthesis and timing
 Prehnite-FEC is synthesized in ASAP7 with the stock OpenROAD flow and timed
 after synthesis at the slow corner against one 333 MHz clock. The same
 configuration file and constraints serve the default build (``pfc_top``),
-the layout build (``pfc_top_layout``, with 4 lanes, 2 processors and m_max
-32) and the units that carry the critical paths.
+the layout build (``pfc_top_layout``, with 4 lanes, 2 processors, m_max 32
+and t_max 16) and the units that carry the critical paths.
 
 Setup
 -----
@@ -15,19 +15,17 @@ The files in ``syn/`` are:
 - ``config.mk``, the flow configuration. The top is chosen with
   ``DESIGN_NAME`` and defaults to ``pfc_top``.
 - ``constraint.sdc``, the clock and port constraints.
-- ``synth.sh``, which runs the flow up to ``1_synth`` and then the timing
-  report.
+- ``synth.sh``, which runs the flow up to ``1_synth``, then the timing
+  report, and prints the summary with the cell count by unit, the run time
+  and the peak memory.
 - ``timing.tcl``, the post-synthesis timing report.
+- ``canonicalize.tcl`` and ``merge_modules.py``, which merge identical
+  module copies after elaboration (see Hierarchy).
+- ``unit_cells.py``, which sums the hierarchical cell report by unit.
 - ``units/``, synthesis tops for ``pfc_dproc`` and ``pfc_dctl``. They only
   fix the control word and link types the way ``pfc_dec_core`` does, because
   these two units leave their type parameters at ``logic``. Verilator cannot
   parse these two wrappers, so they are read by the synthesis frontend only.
-
-The RTL is read from ``rtl/pfc.f`` with the slang frontend and the define
-``PFC_ASAP7_MACROS``. Every RAM wrapper above 4,096 bits then maps to
-fakeram7 or fakeregfile macros, whose LEF and Liberty files are listed in
-the configuration. Setup is checked with the WC (SS, 0.63 V, 100 C)
-libraries, and hold with BC.
 
 ``make synth`` and ``make synth-layout`` build the two tops, and a unit is
 built by naming it:
@@ -36,10 +34,96 @@ built by naming it:
 
    syn/synth.sh pfc_syn_dproc
 
-Results go to ``build/syn``. The cell count is in
-``reports/asap7/<top>/base/synth_stat.txt`` and the timing report in
-``logs/asap7/<top>/base/1_3_timing.log``. Extra flow variables can follow
-the top on the command line.
+Results go to ``build/syn``. The cell report is
+``reports/asap7/<top>/base/synth_stat.txt``, the timing report
+``logs/asap7/<top>/base/1_3_timing.log`` and the ``/usr/bin/time -v``
+record of the synthesis ``logs/asap7/<top>/base/synth_time.txt``. Extra
+flow variables can follow the top on the command line.
+
+RAM macros
+----------
+
+The RTL is read with the define ``PFC_ASAP7_MACROS``, and the layout top
+also gets ``PFC_ASAP7_LAYOUT`` from ``config.mk``. The defines set the
+default of the ``MACRO_MIN_BITS`` parameter of ``pfc_ram_sp`` and
+``pfc_ram_1r1w``, so no other unit changes between builds:
+
+==================================  ===============  ======================
+Build                               Defines          Macros from
+==================================  ===============  ======================
+Simulation, lint, ``make elab``     none             never (flops)
+Default build and unit tops         ``PFC_ASAP7_MACROS``  4,097 bits
+Layout build (``pfc_top_layout``)   ``PFC_ASAP7_LAYOUT``  512 bits
+==================================  ===============  ======================
+
+Arrays that are not written through the wrappers are inferred memories,
+and the flow refuses them above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits by
+default).
+
+A wrapper above its threshold tiles the array with one macro shape. The
+shape is the one whose tiling has the smallest footprint, counting the LEF
+outline plus the 2 um placement halo on every side of each tile. The
+single-port wrapper chooses among fakeram7 64x21, 64x25, 64x28, 128x64,
+256x32, 256x34, 256x256 and 2048x39, and the 1R1W wrapper among
+fakeregfile 32x46, 64x64 and 128x64. The fakeram7 64x256 is never chosen
+because ten 64x28 tiles are smaller, so it is left out. Tiles are stacked
+in rows by the upper address bits and placed side by side for width, and
+the last column can be wider than the data.
+
+The macro output is unknown after a cycle without a read and changes on a
+write. Each wrapper therefore registers the read and the row, passes the
+macro output only in the cycle after a read, and holds the last read word
+in flops otherwise. This costs WIDTH flops and a WIDTH-bit multiplexer per
+wrapper, and keeps the read timing of the behavioral array.
+
+The libraries do not say what a fakeregfile returns when a word is read
+and written in the same cycle. We assume the old word, as the behavioral
+array does. This must be confirmed against a real register file before
+tapeout.
+
+Macro models
+~~~~~~~~~~~~
+
+``dv/macros/`` holds simulation models of every macro the wrappers use
+(``fakeram7_*`` and ``fakeregfile_*``, on the shared models
+``pfc_fakeram_model`` and ``pfc_fakeregfile_model``). The models follow
+the pins of the Liberty views and drive their output to X after every
+cycle without a read, which Verilator turns into random bits under
+``--x-assign unique``.
+
+The unit test ``tb_pfc_ram`` (``make unit UNIT=pfc_ram``) runs each wrapper
+twice on the same random traffic, once with ``MACRO_MIN_BITS`` 1 (macro
+tiles on the models) and once with 0 (behavioral array), and compares the
+read data in every cycle after the first read. It covers 12 single-port
+and 6 1R1W shapes, including multi-row and padded tilings and
+non-power-of-two depths, and checks that each wrapper picks the expected
+tile shape. Idle stretches, back-to-back reads and same-word read and
+write on the 1R1W wrapper are each checked at least a thousand (a hundred
+for collisions) times per shape.
+
+Hierarchy
+---------
+
+The slang frontend gives every instance its own module, so the twelve
+processors arrive as twelve copies of every unit below them.
+``canonicalize.tcl`` writes the elaborated design, and ``merge_modules.py``
+merges copies that are identical apart from their name, source attributes
+and generated serial numbers, bottom up. At the default size this leaves
+one module for each unit below ``pfc_dproc``. The twelve ``pfc_dproc``
+shells stay apart because their ``INDEX`` parameter differs, but they hold
+only the activity compare and the links.
+
+Both make targets synthesize with ``SYNTH_HIERARCHICAL=1``. Modules above a
+size limit keep their hierarchy, so each is mapped once however many times
+it is used, and smaller ones are merged into their parent. The limit is
+the platform default (1,000 NAND2 equivalents) for ``make synth`` and
+20,000 for ``make synth-layout`` (see Known issues). Constants and unused
+outputs are not optimized across the kept boundaries.
+
+``synth.sh`` prints the cells by unit from the stat report with
+``unit_cells.py``. A unit is a kept module directly below the top (below
+``u_top`` for the layout build), with its submodules included, and the
+logic of merged units is counted with the top as glue.
 
 Constraints
 -----------
@@ -62,119 +146,121 @@ False path             from       ``rst_n``
 the block. Its net stays unbuffered until the reset tree is built, so it is
 excluded from timing. This is the only timing exception.
 
+
 Results
 -------
 
 The figures below are post-synthesis. The clock is ideal and no wire
-parasitics are applied, so placed slack will be lower. Cells are the
-standard cells and macros counted by Yosys, and area is the OpenROAD design
-area including macros. Worst slack covers every path, and the
-register-to-register column excludes the port paths of a unit top.
+parasitics are applied, so placed slack will be lower. Cells are standard
+cells, with the RAM macros counted apart, and area is the OpenROAD design
+area including macros. Worst slack is setup at WC over every path. Run time
+and peak memory are from ``/usr/bin/time -v`` around the flow's ``synth``
+target (elaboration, Yosys and the netlist read into OpenROAD), without the
+timing report.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 22 10 10 10 10 22
+   :widths: 14 18 12 8 10 10 10 18
 
    * - Top
-     - Configuration
-     - Cells
-     - Area (µm²)
+     - RTL
+     - Cells (macros)
+     - Area (um2)
      - WC worst slack (ps)
-     - Register to register (ps)
+     - Run time
+     - Peak memory
      - Command
-   * - ``pfc_syn_dproc``
-     - default (32 lanes, m_max 128)
-     - 156,734
-     - 67,492
-     - 1625.1
-     - 1625.1
-     - ``syn/synth.sh pfc_syn_dproc``
-   * - ``pfc_cnu``
-     - default
-     - 38,898
-     - 4,573
-     - 1095.8
-     - 2144.6
-     - ``syn/synth.sh pfc_cnu``
-   * - ``pfc_syn_dctl``
-     - default
-     - 1,890
-     - 352
-     - 1760.3
-     - 2453.9
-     - ``syn/synth.sh pfc_syn_dctl``
-   * - ``pfc_enc``
-     - default
-     - 48,263
-     - 6,413
-     - 1359.9
-     - 2240.5
-     - ``syn/synth.sh pfc_enc``
-   * - ``pfc_rmtx``
-     - default
-     - 1,778
-     - 217
-     - 1532.5
-     - 2526.1
-     - ``syn/synth.sh pfc_rmtx``
-   * - ``pfc_tbl``
-     - default
-     - 688,061
-     - 75,683
-     - 1007.5
-     - 2525.9
-     - ``syn/synth.sh pfc_tbl SYNTH_MEMORY_MAX_BITS=32768``
    * - ``pfc_top_layout``
-     - layout (4 lanes, 2 processors, m_max 32)
-     - 387,383
-     - 55,939
-     - -139.0
-     - -139.0
-     - ``syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768``
+     - main at bb0d70a (table rework, test path), merged into this branch
+     - 184,887 (141)
+     - 36,108
+     - -1,008.8
+     - 13 min 23 s
+     - 0.76 GB
+     - ``make synth-layout``
+   * - ``pfc_top``
+     - main at d1eb5f0, earlier code table and tile rule
+     - 2,976,730 (1,020)
+     - 957,610
+     - -928.1
+     - 1 h 11 min
+     - 7.6 GB
+     - ``make synth``
 
-A processor at the default size holds 22,849 flops and 81 macros (48
-fakeram7_128x64 in the pre store, 15 fakeram7_64x256 in the post store and
-18 fakeregfile_128x64 in the delay lines). Its worst path is the first CNU
-stage (``cnu_in_q`` to ``u_cnu.stage1_q``), at about 1.36 ns.
+Hold slack before clock tree synthesis is -2.3 ps at BC in both builds, on
+a few register pairs. The flow repairs hold after the clock tree is built.
 
-The layout build is dominated by flop storage. At m_max 32 every processor
-RAM falls below 4,096 bits and is built from flops, so the two processors
-hold 47,667 of the 71,167 flops. A run that kept the unit hierarchy
-(``FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000``)
-put about 122,000 cells in ``pfc_tbl`` and 67,000 in each pre store. At
-387,000 cells the layout build is well past the 40,000 cells up to which a
-block is placed whole, so place and route needs a smaller configuration or
-a unit-by-unit split.
+Layout build by unit
+~~~~~~~~~~~~~~~~~~~~
 
-At the default size ``pfc_tbl`` is larger than a processor. It holds 49,157
-flops, and each of its five read ports selects a whole table row from 128
-slot and phase pairs.
+Cells of ``make synth-layout`` by kept module below ``u_top``. The decoder
+core shell with its controller, the registers, encoder, packer, output,
+time line and the test path outside the noise generator fall below the
+20,000 limit and are counted in the glue.
+
+===================  ===========  =======
+Unit                 Cells        Macros
+===================  ===========  =======
+``pfc_dproc`` 0      24,750       61
+``pfc_dproc`` 1      24,974       61
+``pfc_gng``          36,099       0
+``pfc_rmrx``         21,652       1
+``pfc_sched``        27,185       0
+``pfc_tbl``          4,154        16
+glue in ``pfc_top``  46,073       0
+total                184,887      141
+===================  ===========  =======
+
+The 141 macros are 108 fakeram7_64x21, 26 fakeregfile_32x46, 6
+fakeregfile_128x64 and 1 fakeregfile_64x64. The layout build is 3.1 times the 60,000-cell budget. The noise
+generator alone is 36,099 cells, and each processor keeps about 25,000
+cells of logic and pipeline flops once its arrays are macros.
+
+Full build
+~~~~~~~~~~
+
+Of the 2,976,730 cells of ``make synth``, the decoder core holds 2,044,170
+(twelve processors of about 170,000 cells each and the controller) and the
+earlier ``pfc_tbl`` 690,275. The table rework replaces the latter with RAM
+copies, so the next run will be about 700,000 cells smaller. Yosys took
+1 h 06 min with a 3.1 GB peak, of which about 28 min went into mapping
+``pfc_tbl``, and the netlist read and link into OpenROAD 3 min 21 s with a
+7.6 GB peak. The timing report needed about 11 min for the worst slack and
+18 min for the endpoint list, at about 8.1 GB.
+
+This run predates the present flow files in two ways. It was elaborated
+with the earlier tile rule (fakeram7_64x256 in the post store), and its
+netlist read was repeated by hand with that macro listed, because the
+macro list had changed during the run.
 
 Known issues
 ------------
 
-- The flow guard on inferred memories fails on ``pfc_top`` and
-  ``pfc_top_layout``. The code-table arrays ``bankmap_q`` and ``tmask_q`` in
-  ``pfc_tbl`` (2 x 11,264 and 2 x 8,192 bits at the default size) and the
-  output FIFO of ``pfc_dout`` (64 x 96 bits) are flop arrays above 4,096
-  bits. The ``synth`` and ``synth-layout`` make targets raise the guard with
-  ``SYNTH_MEMORY_MAX_BITS=32768`` until these arrays move behind the RAM
-  wrappers, and the configuration keeps the flow default.
-- ``pfc_top_layout`` fails setup by 139 ps on one path family. It starts at
+- Both builds fail setup on the same path family. It starts at
   ``head_index`` of the decoder descriptor queue, passes the head
-  descriptor mux and the tag comparisons that raise ``dec_head_lost`` in
-  ``pfc_rmrx``, and ends in the DEC_LOST counter of ``pfc_regs`` (-139 ps)
-  and the completion backlog of ``pfc_cmpl_q`` (-70 ps). The path crosses
-  four units without a register. The LLR window registers of ``pfc_rmrx``
-  on the same path pass with only 60 ps.
-- Hold slack before clock tree synthesis is -2.3 ps on a few register
-  pairs. The flow repairs hold after the clock tree is built.
+  descriptor mux and the frame-start compares of ``pfc_rmrx`` and its
+  buffer, and ends in the DEC_LOST counter of ``pfc_regs`` (-928.1 ps in
+  the full build, -1,008.8 ps in the layout build) and the completion
+  backlog of ``pfc_cmpl_q``. The 30 worst endpoints of both runs are all in
+  this family. The layout figure is worse than the earlier flat run
+  (-139 ps) because the path crosses kept module boundaries. The staged
+  ``pfc_rmrx`` has not been timed yet.
+- The layout build is 184,887 cells against a budget of 60,000.
+- ABC fails on ``pfc_len_mod`` at the layout configuration when that
+  module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
+  without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
+  modules above 20,000 NAND2 equivalents, which merges ``pfc_len_mod`` into
+  its parent.
+- The output FIFO of ``pfc_dout`` is still a flop array above 4,096 bits on
+  this branch, so both make targets raise the memory guard with
+  ``SYNTH_MEMORY_MAX_BITS=32768``. The configuration keeps the flow
+  default, and the override goes once the FIFO rework is merged.
+- The fakeregfile read-during-write behavior is assumed (see RAM macros).
 
 Not run
 -------
 
 - Placement, routing and timing with parasitics, for any top.
-- Synthesis and timing of the full ``pfc_top``. A flat run had not finished
-  technology mapping after 75 minutes, with about 12 GB in use. From the
-  units above it will hold about 2.7 million cells, most of them in the
-  twelve processors and ``pfc_tbl``.
+- The full build after the table rework and with the present tile rule.
+- Either build with the staged ``pfc_rmrx`` and the decoded-out FIFO
+  behind the RAM wrapper, which were not on main during these runs.
