@@ -106,9 +106,10 @@ formal-deep:
 
 # SYNTHESIS (outside CI)
 # Both builds keep the module hierarchy, so that each unit is mapped once and
-# the cells are reported by unit. The code-table and output-FIFO flop arrays
-# exceed the flow's memory guard, so the guard is raised here until they
-# move behind the RAM wrappers.
+# the cells are reported by unit. The output-FIFO flop array exceeds the
+# flow's memory guard, so the guard is raised here until it moves behind the
+# RAM wrapper. The layout build keeps only modules above 20,000 gates,
+# because ABC asserts on pfc_len_mod mapped alone at that configuration.
 synth:
 	@syn/synth.sh pfc_top SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=32768
 

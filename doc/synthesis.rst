@@ -48,13 +48,13 @@ also gets ``PFC_ASAP7_LAYOUT`` from ``config.mk``. The defines set the
 default of the ``MACRO_MIN_BITS`` parameter of ``pfc_ram_sp`` and
 ``pfc_ram_1r1w``, so no other unit changes between builds:
 
-==================================  ===============  ======================
-Build                               Defines          Macros from
-==================================  ===============  ======================
-Simulation, lint, ``make elab``     none             never (flops)
-Default build and unit tops         ``PFC_ASAP7_MACROS``  4,097 bits
-Layout build (``pfc_top_layout``)   ``PFC_ASAP7_LAYOUT``  512 bits
-==================================  ===============  ======================
+=================================  ======================  ============
+Build                              Defines                 Macros from
+=================================  ======================  ============
+Simulation, lint, ``make elab``    none                    never
+Default build and unit tops        ``PFC_ASAP7_MACROS``    4,097 bits
+Layout build (``pfc_top_layout``)  ``PFC_ASAP7_LAYOUT``    512 bits
+=================================  ======================  ============
 
 Arrays that are not written through the wrappers are inferred memories,
 and the flow refuses them above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits by
