@@ -178,6 +178,14 @@ timing report.
      - 13 min 23 s
      - 0.76 GB
      - ``make synth-layout``
+   * - ``pfc_top_layout``, flat
+     - as above
+     - 168,555 (139)
+     - 34,071
+     - -365.3
+     - 14 min 56 s
+     - 0.78 GB
+     - ``syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768 FLOW_VARIANT=flat``
    * - ``pfc_top``
      - main at d1eb5f0, earlier code table and tile rule
      - 2,976,730 (1,020)
@@ -242,10 +250,12 @@ Known issues
   buffer, and ends in the DEC_LOST counter of ``pfc_regs`` (-928.1 ps in
   the full build, -1,008.8 ps in the layout build) and the completion
   backlog of ``pfc_cmpl_q``. The 30 worst endpoints of both runs are all in
-  this family. The layout figure is worse than the earlier flat run
-  (-139 ps) because the path crosses kept module boundaries. The staged
-  ``pfc_rmrx`` has not been timed yet.
-- The layout build is 184,887 cells against a budget of 60,000.
+  this family. A flat synthesis of the layout build misses by 365.3 ps on
+  the same path, so most of the hierarchical figure comes from the kept
+  module boundaries it crosses. The staged ``pfc_rmrx`` has not been timed
+  yet.
+- The layout build is 184,887 cells against a budget of 60,000 (168,555
+  when synthesized flat).
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
