@@ -130,15 +130,13 @@ formal-deep:
 
 # SYNTHESIS (outside CI)
 # Both builds keep the module hierarchy, so that each unit is mapped once and
-# the cells are reported by unit. The output-FIFO flop array exceeds the
-# flow's memory guard, so the guard is raised here until it moves behind the
-# RAM wrapper. The layout build keeps only modules above 20,000 gates,
+# the cells are reported by unit. The layout build keeps only modules above 20,000 gates,
 # because ABC asserts on pfc_len_mod mapped alone at that configuration.
 synth:
-	@syn/synth.sh pfc_top SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=32768
+	@syn/synth.sh pfc_top SYNTH_HIERARCHICAL=1
 
 synth-layout:
-	@syn/synth.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000 SYNTH_MEMORY_MAX_BITS=32768
+	@syn/synth.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
 
 # MUTANTS
 mutants:
