@@ -83,10 +83,35 @@ def syndrome(code, u, v, terminated=True):
     return h @ interleave(u, v)
 
 
-def check_frame(code, u, v, terminated=True):
-    """Return a list of (check, lane) with a nonzero syndrome."""
-    bad = np.argwhere(np.asarray(syndrome(code, u, v, terminated)) != 0)
-    return [(int(check), int(lane)) for check, lane in bad]
+def check_frame(code, u, v, terminated=True, window=512):
+    """Return a list of (check, lane) with a nonzero syndrome.
+
+    Long chains are checked in windows of checks, each against the rows of H
+    for those checks and the columns of the bits they reach, so that H never
+    grows with the chain.
+    """
+    code = as_code(code)
+    u = np.asarray(u, dtype=np.uint8)
+    v = np.asarray(v, dtype=np.uint8)
+    if u.ndim == 1:
+        u, v = u.reshape(-1, 1), v.reshape(-1, 1)
+    steps = u.shape[0]
+    rows = steps + (code.m if terminated else 0)
+    bad = []
+    for first in range(0, rows, window):
+        last = min(rows, first + window)
+        low = max(0, first - code.m)
+        high = min(steps, last)
+        if high <= low:
+            continue
+        matrix = np.zeros((last - first, 2 * (high - low)), dtype=np.uint8)
+        for check in range(first, last):
+            for time, is_v in check_terms(code, check):
+                if low <= time < high:
+                    matrix[check - first, 2 * (time - low) + is_v] ^= 1
+        result = GF2(matrix) @ interleave(u[low:high], v[low:high])
+        bad += [(int(check) + first, int(lane)) for check, lane in np.argwhere(np.asarray(result) != 0)]
+    return bad
 
 
 # TERMINATION FROM THE CONTROLLABILITY MATRIX
@@ -109,34 +134,34 @@ def encoder_step(code, phase, states, inputs):
 def controllability(code, phase, steps):
     """(C, Phi): state after steps = Phi x + C u, inputs u of the tail in order."""
     m = code.m
-    states = GF2.Zeros((m, m + steps))
-    states[:, :m] = GF2.Identity(m)
+    states = np.zeros((m, m + steps), dtype=np.uint8)
+    states[:, :m] = np.eye(m, dtype=np.uint8)
     for step in range(steps):
-        inputs = GF2.Zeros(m + steps)
-        inputs[m + step] = 1
-        states = encoder_step(code, (phase + step) % code.t, states, inputs)
+        fa, fb1, fb2, fb3 = code.fwd[(phase + step) % code.t]
+        v = states[0].copy()
+        states[: m - 1] = states[1:m]
+        states[m - 1] = 0
+        for offset in (fb1, fb2, fb3):
+            states[offset - 1, m + step] ^= 1
+        states[fa - 1] ^= v
+        states[m - 1] ^= v
+    states = GF2(states)
     return states[:, m:], states[:, :m]
 
 
 def minimum_tail(code, phase):
     """Smallest n for which n tail inputs can zero every state from this phase.
 
-    The first n columns of C for a longer tail are Phi times the C of an
-    n-step tail, and Phi is invertible, so one C gives the rank of all.
+    The rank of the first n columns of C is the number of pivot columns below
+    n in its reduced row echelon form, so one reduction gives every prefix.
     """
     m = code.m
     steps = 2 * m + 2 * code.t
-    c_matrix = controllability(code, phase, steps)[0]
-    if np.linalg.matrix_rank(c_matrix) < m:
+    reduced = controllability(code, phase, steps)[0].row_reduce()
+    pivots = [int(np.flatnonzero(row)[0]) for row in np.asarray(reduced) if row.any()]
+    if len(pivots) < m:
         raise ValueError("phase %d: not controllable within %d steps" % (phase, steps))
-    low, high = m, steps
-    while low < high:
-        middle = (low + high) // 2
-        if np.linalg.matrix_rank(c_matrix[:, :middle]) == m:
-            high = middle
-        else:
-            low = middle + 1
-    return low
+    return max(pivots) + 1
 
 
 def solve_tail(c_matrix, phi):
@@ -155,16 +180,23 @@ def solve_tail(c_matrix, phi):
 def mask_tail(code, phase, states, steps):
     """Run the mask-driven tail on state columns. Returns (inputs per step, states per step)."""
     m = code.m
-    masks = GF2([[(code.tmask[p] >> j) & 1 for j in range(m)] for p in range(code.t)])
+    masks = np.array([[(code.tmask[p] >> j) & 1 for j in range(m)] for p in range(code.t)], dtype=np.int64)
+    states = np.asarray(states, dtype=np.int64)
     inputs = []
-    trace = [states]
+    trace = [GF2(states.astype(np.uint8))]
     for step in range(steps):
         p = (phase + step) % code.t
-        u = masks[p] @ states
-        states = encoder_step(code, p, states, u)
+        fa, fb1, fb2, fb3 = code.fwd[p]
+        u = (masks[p] @ states) & 1
+        v = states[0].copy()
+        states = np.concatenate([states[1:m], np.zeros((1, states.shape[1]), dtype=np.int64)])
+        for offset in (fb1, fb2, fb3):
+            states[offset - 1] ^= u
+        states[fa - 1] ^= v
+        states[m - 1] ^= v
         inputs.append(u)
-        trace.append(states)
-    return GF2(np.array(inputs)), trace
+        trace.append(GF2(states.astype(np.uint8)))
+    return GF2(np.array(inputs, dtype=np.uint8).reshape(steps, -1)), trace
 
 
 def tail_errors(code):

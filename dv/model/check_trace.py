@@ -9,8 +9,9 @@ import numpy as np  # noqa: E402
 import check_galois  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
-ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTALL": 4, "CODED": 5, "LLR": 6, "DEC": 7, "DSTALL": 8,
-         "AXWC": 9, "IRQ": 10, "EV": 11}
+ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CODED": 6, "LLR": 7, "DEC": 8,
+         "DSTALL": 9, "AXWC": 10, "IRQ": 11, "EV": 12}
+PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
 
 
 class Mismatch(Exception):
@@ -49,7 +50,7 @@ def read_trace(path):
         if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
             # Setting a soft reset takes effect after the data transfers of the B cycle, a release before.
             kind = "AXWC"
-        events.append((cycle, ORDER.get(kind, 12), number, kind, fields))
+        events.append((cycle, ORDER.get(kind, len(ORDER)), number, kind, fields))
     events.sort()
     return events
 
@@ -80,6 +81,10 @@ class Checker:
         self.sent = {}  # tag -> information bits of every coded frame with that tag, by step
         self.traced = {}  # record -> {step: [u, v]} as taken from coded out
         self.syndrome_checked = 0
+        self.probed = []  # (step, u, v) of every unpunctured step seen at the probe
+        self.chains_by_rate = [0, 0, 0, 0]
+        self.port_delays_checked = 0
+        self.totals = [0] * pm.NUM_CNT
         self.stats = {}
 
     def fail(self, cycle, what, expected, got):
@@ -295,6 +300,23 @@ class Checker:
                 self.fail(cycle, "partial beat flushed while the next step was ready",
                           f"next step from info beat at {following.info_cycle}", "partial beat")
 
+    def on_cstep(self, cycle, u, v, flags):
+        """Unpunctured step at the encoder probe, in the model's step order."""
+        if not self.enc.steps:
+            if cycle <= self.enc.cut_cycle + PROBE_SLACK:
+                return
+            self.fail(cycle, "encoder step at the probe with no step behind it", "nothing", f"CSTEP {u:x} {v:x}")
+        step = self.enc.steps.pop(0)
+        want = (step.u, step.v, step.flags & 0x1F)
+        got = (u, v, flags & 0x1F)
+        if step.index == 0 and step.record.desc.fresh:
+            want += (1,)
+            got += ((flags >> 5) & 1,)
+        if got != want:
+            self.fail(cycle, f"encoder step (frame tag {step.record.desc.tag:04x} step {step.index})",
+                      "u %x v %x first/last/tail/term/marker %02x" % want[:3], "u %x v %x flags %02x" % (u, v, flags))
+        self.probed.append((step, u, v))
+
     def throughput(self):
         """INFO handshakes follow each other with no idle step other than tails and fill."""
         if self.plus.get("INFO_GAP_PCT", "0") not in ("0", ""):
@@ -304,11 +326,15 @@ class Checker:
         if len(log) != len(beats):
             return
         checked = 0
+        late = 0
         for i in range(1, len(log)):
             entry, before = log[i], log[i - 1]
             offer = before["cycle"] + 1 + beats[i][0]
             ready = max(offer, before["cycle"] + 1 + entry["nondata"])
-            if entry["irregular"] or entry["push"] is None or entry["push"] >= ready - 8:
+            if entry["irregular"] or entry["push"] is None:
+                continue
+            if entry["push"] >= ready - 8:
+                late += 1
                 continue
             if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.cstall):
                 continue
@@ -319,6 +345,7 @@ class Checker:
                 self.fail(entry["cycle"], f"info beat {i} handshake (previous at {before['cycle']}, "
                           f"{entry['nondata']} tail or fill steps between)", ready, entry["cycle"])
         self.stats["throughput_checked"] = checked
+        self.stats["late_pushes"] = late
 
     # resets
     def on_rst(self, cycle, level):
@@ -336,7 +363,8 @@ class Checker:
             return "none"
         frame = step.frame if hasattr(step, "frame") else step
         if hasattr(step, "frame"):
-            return f"frame tag {frame.desc.tag:04x} step {step.index}, last LLR at {step.arrival}, slot {step.slot}"
+            return (f"frame tag {frame.desc.tag:04x} step {step.index}, last LLR at {step.arrival}, "
+                    f"nominal slot {step.nominal}, slot {step.slot}")
         return f"closing beat of frame tag {frame.desc.tag:04x}"
 
     def check_clean(self):
@@ -381,6 +409,23 @@ class Checker:
             self.fail(when, f"decoded beat {len(expected)}", "no beat", f"DEC {data:x} {user:x} {last}")
         self.dec_beats = len(got)
 
+        # port delay of every data beat, from its LLR beat to its first offer, against the wait it reports
+        previous = -1
+        for (when, _, user, _), beat in zip(got, expected):
+            offered = when
+            while offered - 1 > previous and offered - 1 in self.dstall:
+                offered -= 1
+            previous = when
+            source, closing = beat[5], beat[6]
+            wait = (user >> 3) & 0xFFF
+            if closing or wait >= pm.WAIT_MAX:
+                continue
+            if offered - source.reference != self.cfg.lat_dec_port + wait:
+                self.fail(when, f"port delay of the decoded beat of {self.describe_step(source)}, first offered "
+                          f"at {offered}", f"LAT_DEC_PORT {self.cfg.lat_dec_port} + wait {wait}",
+                          offered - source.reference)
+            self.port_delays_checked += 1
+
         # a noiseless loopback decodes to exactly the information sent, with nothing to correct
         clean = self.plus.get("LOOPBACK") == "1" and self.plus.get("SIGMA_MILLI", "0") == "0"
         if clean:
@@ -405,8 +450,45 @@ class Checker:
                 if late is not None and cycle > late + 8:
                     self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
 
+    def full_rate(self):
+        """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs."""
+        for counter, name in ((pm.CNT_UNDERRUN, "UNDERRUN"), (pm.CNT_OVERRUN, "OVERRUN"), (pm.CNT_NO_DESC, "NO_DESC"),
+                              (pm.CNT_DEC_LOST, "DEC_LOST")):
+            if self.totals[counter]:
+                where = f" (first before {self.describe_step(self.dec.gaps[0])})" \
+                    if counter == pm.CNT_UNDERRUN and self.dec.gaps else ""
+                self.fail(0, f"{name} events at full line rate{where}", 0, self.totals[counter])
+        for frame in self.dec.frames:
+            if frame.record.status & pm.ST_ERRORS:
+                self.fail(frame.record.done_cycle, f"record of frame tag {frame.desc.tag:04x} at full line rate",
+                          "no error", f"status {frame.record.status:03x}")
+        if self.stats.get("late_pushes"):
+            self.fail(0, "information beats held back by a late descriptor push (scenario too tight)", 0,
+                      self.stats["late_pushes"])
+        if self.stats.get("throughput_checked", 0) < len(self.enc.info_log) - 1:
+            self.fail(0, "information beats checked for throughput", len(self.enc.info_log) - 1,
+                      self.stats.get("throughput_checked", 0))
+
+        # steps enter the decoder one per cycle across frame boundaries
+        steps = sorted((step for frame in self.dec.frames for step in frame.steps), key=lambda step: step.slot)
+        for before, after in zip(steps, steps[1:]):
+            if after.slot != before.slot + 1:
+                self.fail(after.slot + pm.HEAD, f"decoder entry of {self.describe_step(after)}",
+                          f"slot {before.slot + 1}, right after {self.describe_step(before)}", f"slot {after.slot}")
+
+        # every data beat leaves exactly LAT_DEC_PORT after its LLR beat, with nothing to wait for
+        for when, tdata, tuser, tlast, earliest, source, closing, _ in self.dec.expected:
+            if closing:
+                self.fail(when, "closing beat at full line rate", "none", self.describe_step(source))
+            if when - source.reference != self.cfg.lat_dec_port or (tuser >> 3) & 0xFFF:
+                self.fail(when, f"decoded beat of {self.describe_step(source)}",
+                          f"LAT_DEC_PORT {self.cfg.lat_dec_port} and wait 0",
+                          f"{when - source.reference} and wait {(tuser >> 3) & 0xFFF}")
+        self.stats["full_rate_steps"] = len(steps)
+
     def check_syndromes(self):
-        """Zero syndrome of every complete rate-1/2 chain on coded out, by galois."""
+        """Zero syndrome, by galois, of every complete chain: rate-1/2 chains on coded out, and every chain
+        at the encoder probe, whatever its rates."""
         chain = []
         for record, halves in self.traced.values():
             if record.desc.fresh:
@@ -421,8 +503,32 @@ class Checker:
                 bad = check_galois.check_frame(record.desc.code, u, v, terminated=True)
                 self.syndrome_checked += 1
                 if bad:
-                    self.fail(0, f"parity checks of the chain ending with tag {record.desc.tag:04x} (galois)",
-                              "zero syndrome", f"{len(bad)} unsatisfied, first (check, lane) {bad[0]}")
+                    self.fail(0, f"parity checks of the coded rate-1/2 chain ending with tag {record.desc.tag:04x} "
+                              "(galois)", "zero syndrome", f"{len(bad)} unsatisfied, first (check, lane) {bad[0]}")
+            chain = []
+
+        # chains at the probe, grouped by frame in step order
+        frames = {}
+        for step, u, v in self.probed:
+            frames.setdefault(id(step.record), (step.record, []))[1].append((step.index, u, v))
+        chain = []
+        for record, steps in frames.values():
+            if record.desc.fresh:
+                chain = []
+            chain.append((record, steps))
+            if not record.desc.term:
+                continue
+            whole = all(not r.status & pm.ST_ABORTED and r.steps and [i for i, _, _ in st] == list(range(r.steps))
+                        for r, st in chain)
+            if whole and chain[0][0].desc.fresh:
+                rows = [(u, v) for _, st in chain for _, u, v in st]
+                u, v = frame_bits(rows, len(rows), self.cfg.lanes)
+                bad = check_galois.check_frame(record.desc.code, u, v, terminated=True)
+                if bad:
+                    self.fail(0, f"parity checks of the chain ending with tag {record.desc.tag:04x} at the encoder "
+                              "probe (galois)", "zero syndrome", f"{len(bad)} unsatisfied, first (check, lane) {bad[0]}")
+                for rate in {r.desc.rate for r, _ in chain}:
+                    self.chains_by_rate[rate] += 1
             chain = []
 
     def run(self):
@@ -432,6 +538,7 @@ class Checker:
             "AXR": lambda c, f: self.on_axr(c, *f[:3]),
             "INFO": lambda c, f: self.on_info(c, *f[:3]),
             "CODED": lambda c, f: self.on_coded(c, *f[:3]),
+            "CSTEP": lambda c, f: self.on_cstep(c, *f[:3]),
             "CSTALL": lambda c, f: None,
             "LLR": lambda c, f: self.dec.llr(c, *f[:3]),
             "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
@@ -456,16 +563,23 @@ class Checker:
             for path in (self.enc, self.dec):
                 for event in path.events:
                     self.regs.event(*event)
+                    self.totals[event[1]] += event[2] if len(event) > 2 else 1
                 path.events.clear()
         last_cycle = self.trace[-1][0] if self.trace else 0
         if self.enc.halves and not self.enc.in_reset:
             half = self.enc.halves[0]
             self.fail(last_cycle, f"coded stream ended before frame tag {half.record.desc.tag:04x} step {half.step}",
                       f"{len(self.enc.halves)} more halves", "end of trace")
+        if self.enc.steps and not self.enc.in_reset:
+            step = self.enc.steps[0]
+            self.fail(last_cycle, f"encoder probe ended before frame tag {step.record.desc.tag:04x} step {step.index}",
+                      f"{len(self.enc.steps)} more steps", "end of trace")
         self.throughput()
         self.check_syndromes()
         self.dec.finish(self)
         self.check_decoded()
+        if self.plus.get("THROUGHPUT") == "1":
+            self.full_rate()
         for cycle, what, check in sorted(self.deferred, key=lambda item: item[0]):
             ok, expected, got = check()
             if not ok:
@@ -498,7 +612,10 @@ def main():
     print(f"PASS {checker.name}: {checker.coded_beats} coded beats, {checker.latency_checked} encoder latencies, "
           f"{checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies"
           + (f", {checker.clean_checked} clean frames" if checker.clean_checked else "")
-          + f", {checker.syndrome_checked} chains with zero syndrome")
+          + f", {checker.port_delays_checked} port delays"
+          + (f", {checker.stats['full_rate_steps']} steps at full rate" if "full_rate_steps" in checker.stats else "")
+          + f", {checker.syndrome_checked} coded rate-1/2 chains and "
+          + "/".join(map(str, checker.chains_by_rate)) + " probe chains by rate with zero syndrome")
     return 0
 
 

@@ -6,6 +6,7 @@ import numpy as np
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 PKG_PATH = os.path.join(REPO, "rtl", "pfc_pkg.sv")
+SPEC_PATH = os.path.join(REPO, "doc", "interface.rst")
 
 # REGISTER MAP
 ID = 0x000
@@ -89,13 +90,33 @@ def read_package(path=PKG_PATH):
     return consts, cfgs
 
 
+def read_spec_timing(path=SPEC_PATH):
+    """Timing constants from the Latency table of the specification."""
+    text = open(path).read()
+    names = ("D_RX", "L_HEAD", "P_PROC", "L_TAIL", "D_OUT", "LAT_ENC")
+    found = dict(re.findall(r"^(%s)\s+(\d+)\s" % "|".join(names), text, re.M))
+    missing = [name for name in names if name not in found]
+    if missing:
+        raise SystemExit(f"{path}: no value for {', '.join(missing)} in the latency table")
+    timing = {name: int(value) for name, value in found.items()}
+
+    # The packing allowance of the slot rule, absent (0) in specifications without nominal slots
+    allowance = re.search(r"P = (\d+) is the packing\s+allowance", text)
+    timing["P"] = int(allowance.group(1)) if allowance else 0
+    return timing
+
+
 CONSTS, CFGS = read_package()
-D_RX = CONSTS["D_RX"]
-L_HEAD = CONSTS["L_HEAD"]
-P_PROC = CONSTS["P_PROC"]
-L_TAIL = CONSTS["L_TAIL"]
-D_OUT = CONSTS["D_OUT"]
-LAT_ENC = CONSTS["LAT_ENC"]
+SPEC_TIMING = read_spec_timing()
+D_RX = SPEC_TIMING["D_RX"]
+L_HEAD = SPEC_TIMING["L_HEAD"]
+P_PROC = SPEC_TIMING["P_PROC"]
+L_TAIL = SPEC_TIMING["L_TAIL"]
+D_OUT = SPEC_TIMING["D_OUT"]
+LAT_ENC = SPEC_TIMING["LAT_ENC"]
+ALLOW = SPEC_TIMING["P"]
+HEAD = D_RX - ALLOW         # slot to head entry
+TAKE_SPACING = 2 if ALLOW else 1  # slots between two descriptor takes
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -460,6 +481,24 @@ class Half:
     first: bool = False  # information half of its step
 
 
+@dataclass(eq=False)
+class CodeStep:
+    record: Record
+    index: int
+    u: int
+    v: int
+    tail: int
+    marker: int
+    last: int = 0
+
+    @property
+    def flags(self):
+        """Probe flags: fresh, first, last, tail, term, marker (fresh highest)."""
+        desc = self.record.desc
+        first = int(self.index == 0)
+        return (int(desc.fresh) & first) << 5 | first << 4 | self.last << 3 | self.tail << 2 | desc.term << 1 | self.marker
+
+
 class EncoderPath:
     def __init__(self, cfg):
         self.cfg = cfg
@@ -480,6 +519,8 @@ class EncoderPath:
         self.info_log = []
         self.nondata = 0
         self.irregular = True
+        self.steps = []  # unpunctured steps not yet seen at the probe
+        self.cut_cycle = cycle
 
     def push(self, desc):
         record = Record(desc, status=ST_TERMINATED if desc.term else 0)
@@ -521,6 +562,8 @@ class EncoderPath:
         self.queue = []
         self.current = None
         self.halves = []
+        self.steps = []
+        self.cut_cycle = cycle
         self.irregular = True
 
     # steps
@@ -537,6 +580,7 @@ class EncoderPath:
         if desc.code.v_sent(desc.rate, index):
             halves.append(Half(v, record=record, info_cycle=info_cycle, step=index))
         self.halves.extend(halves)
+        self.steps.append(CodeStep(record, index, u, v, int(tail), int(marker)))
         self.phase = (self.phase + 1) % desc.code.t
         frame["steps"] += 1
         return halves
@@ -572,6 +616,7 @@ class EncoderPath:
         if frame["steps"] == 0:
             raise ModelError("frame with no steps")
         self.halves[-1].eof = 1
+        self.steps[-1].last = 1
         record.steps = frame["steps"]
 
     def info(self, cycle, data, user, last):
@@ -871,6 +916,7 @@ class DecStep:
     v_sent: bool
     llr_v: np.ndarray = None
     arrival: int = None
+    nominal: int = None
     slot: int = None  # None while incomplete, -1 when discarded
     hold: int = None  # slot of a frame with no complete step, for the buffer rule
     segment: object = None
@@ -880,6 +926,11 @@ class DecStep:
     @property
     def data(self):
         return self.index < self.frame.desc.length
+
+    @property
+    def reference(self):
+        """Cycle from which decoded out measures the step's delay."""
+        return self.nominal - ALLOW
 
     def holds(self, cycle):
         """The step keeps its beats in the LLR buffer in `cycle`."""
@@ -928,6 +979,7 @@ class DecoderPath:
         self.beats = []    # decoded beats seen in the trace
         self.records_seen = []
         self.expected = []
+        self.gaps = []     # first steps after every underrun gap
         self._clear()
         self.rst_low = False
 
@@ -950,6 +1002,7 @@ class DecoderPath:
         self.state = "drop"    # drop: wait for sof, nodesc: count and wait for sof, excess: wait for eof
         self.chain = None
         self.last_slot = None
+        self.last_nominal = None
         self.held = []         # (cycle, steps) of every beat that may be held, oldest first
         self.close = None      # frame whose late close notice waits for its slot
         self.desc_slot = None  # last slot in which the head interface took a descriptor
@@ -1068,8 +1121,11 @@ class DecoderPath:
 
     def _first_slot(self, ready, frame):
         """Slot of a frame's first step (or of a frame with no complete step), where it binds."""
-        carried = self._settle_close(max(ready, frame.floor if frame.floor is not None else ready))
-        slot = carried if carried is not None else self._next_slot(ready, frame.floor)
+        floor = frame.floor
+        if self.desc_slot is not None:
+            floor = max(self.desc_slot + TAKE_SPACING, floor if floor is not None else 0)
+        carried = self._settle_close(max(ready, floor if floor is not None else ready))
+        slot = carried if carried is not None else self._next_slot(ready, floor)
         self.desc_slot = slot
         return slot
 
@@ -1100,9 +1156,9 @@ class DecoderPath:
             self._break()
 
             # one comparison per slot, the first no earlier than the slot before the beat
-            slot = cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot + 1)
+            slot = cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot + TAKE_SPACING)
             self.desc_slot = slot
-            self.floor = slot + 1
+            self.floor = slot + TAKE_SPACING
             head.status = ST_LOST | (head.status & ST_TERMINATED)
             head.done_cycle = slot
             head.done_late = slot + D_RX + 4
@@ -1124,7 +1180,7 @@ class DecoderPath:
         frame.end_cycle = cycle
         record = frame.record
         record.steps = len(frame.steps)
-        latency = D_RX + self.cfg.dec_latency
+        latency = HEAD + self.cfg.dec_latency
         if short or len(frame.steps) < frame.expected:
             frame.short = True
             record.status |= ST_SHORT
@@ -1155,7 +1211,15 @@ class DecoderPath:
         frame = self.frame
         chain = self.chain
         step.arrival = cycle
-        step.slot = self._first_slot(cycle, frame) if step.index == 0 else self._next_slot(cycle)
+        if ALLOW and (chain["segment"] is None or self.last_nominal is None):
+            step.nominal = cycle + ALLOW if self.last_nominal is None else max(cycle + ALLOW, self.last_nominal + 1)
+        elif ALLOW:
+            step.nominal = self.last_nominal + 1
+        else:
+            step.nominal = cycle
+        self.last_nominal = step.nominal
+        ready = max(cycle, step.nominal)
+        step.slot = self._first_slot(ready, frame) if step.index == 0 else self._next_slot(ready)
         self.last_slot = step.slot
         segment = chain["segment"]
         if segment is None:
@@ -1163,8 +1227,9 @@ class DecoderPath:
             segment = DecSegment(desc.code, desc.active, desc.offset, chain["broken"])
             chain["segment"] = segment
         elif step.slot != segment.steps[-1].slot + 1:
+            self.gaps.append(step)
             frame.record.status |= ST_UNDERRUN
-            self.event(step.slot + D_RX, CNT_UNDERRUN)
+            self.event(step.slot + HEAD, CNT_UNDERRUN)
         step.segment = segment
         segment.steps.append(step)
         frame.steps.append(step)
@@ -1286,7 +1351,7 @@ class DecoderPath:
         """Decoded beats in order: (cycle, tdata, tuser, tlast, first offer, step or frame, closing, epoch)."""
         cfg = self.cfg
         depth = cfg.out_fifo_depth
-        latency = D_RX + cfg.dec_latency
+        latency = HEAD + cfg.dec_latency
         port = cfg.lat_dec_port
         beats = []
         state = {"taken": [], "last_take": -10, "last_write": -10}
@@ -1366,7 +1431,7 @@ class DecoderPath:
             offered, out = take_cycle(write)
             err = int(frame.err_last and step is frame.last_data)
             last = int(step.index == frame.desc.length - 1 or err)
-            wait = min(WAIT_MAX, offered - step.arrival - port)
+            wait = min(WAIT_MAX, offered - step.reference - port)
             user = step.marker | int(step.index == 0) << 1 | err << 2 | wait << 3 | frame.desc.tag << 15
             beats.append((out, pack_bits(step.hard_u), user, last, offered, step, False, frame.epoch))
             frame.open = not last

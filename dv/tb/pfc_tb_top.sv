@@ -156,6 +156,22 @@ module pfc_tb_top;
       trace.line(sys.cycle, $sformatf("DEC %0h %0h %0h", dec_tdata, dec_tuser, dec_tlast));
     if (dec_tvalid && !dec.tready) trace.line(sys.cycle, "DSTALL");
 
+    // Unpunctured encoder steps, for the syndrome check at every rate
+    if (dut.code_step_valid && dut.code_step_ready)
+      trace.line(sys.cycle, $sformatf(
+                 "CSTEP %0h %0h %0h",
+                 dut.code_step.u,
+                 dut.code_step.v,
+                 {
+                   dut.code_step.ctx.fresh,
+                   dut.code_step.ctx.first,
+                   dut.code_step.ctx.last,
+                   dut.code_step.ctx.tail,
+                   dut.code_step.ctx.term,
+                   dut.code_step.marker
+                 }
+                 ));
+
     if (!sys.rst_n) begin
       aw_queue.delete();
       w_queue.delete();
@@ -231,6 +247,11 @@ module pfc_tb_top;
             $fclose(fd);
             modem.loopback = 1'b0;
             modem.load_file({scenario, "/llr.txt"});
+          end
+          fd = $fopen({scenario, "/sink.txt"}, "r");
+          if (fd != 0) begin
+            $fclose(fd);
+            sink.load_file({scenario, "/sink.txt"});
           end
         end
         fork

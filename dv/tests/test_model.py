@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
+import argparse
+import hashlib
+import re
 import sys
+from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
@@ -185,9 +189,68 @@ def test_zero_llrs():
     check(corrected == 0 and unsat == 0, f"all-zero LLRs: corrected {corrected}, unsatisfied {unsat}")
 
 
+# TIMING CONSTANTS
+def test_timing_constants():
+    """The package must carry the specification's timing constants."""
+    for name, value in pm.SPEC_TIMING.items():
+        if name == "P":
+            continue
+        check(pm.CONSTS.get(name) == value, f"pfc_pkg {name} = {pm.CONSTS.get(name)}, specification {value}")
+
+
+# TERMINATION AGAINST GALOIS
+def scenario_codes(groups):
+    """Codes loaded by the scenarios of the given groups, with the m_max of their build."""
+    used = set()
+    for line in (ROOT / "dv" / "tests" / "scenarios.txt").read_text().splitlines():
+        parts = line.split("#", 1)[0].split()
+        if len(parts) < 4 or parts[3] not in groups:
+            continue
+        m_max = int(parts[1].split(",")[2])
+        host = (ROOT / "dv" / "tests" / "cases" / parts[0] / "host.txt").read_text()
+        used |= {(name, m_max) for name in re.findall(r"^# slot \d <- (\S+)$", host, re.M)}
+    return sorted(used)
+
+
+def termination_errors(item):
+    """Tails and masks derived by galois against the model's code, cached by slot contents."""
+    import check_galois
+    name, m_max = item
+    text = (CODES / name / "slot.hex").read_text()
+    cache = ROOT / "build" / "galois" / (hashlib.sha1(text.encode()).hexdigest() + ".txt")
+    if cache.exists():
+        return name, cache.read_text().splitlines()
+    cfg, code = load(name, m_max)
+    errors, _ = check_galois.tail_errors(code)
+    rng = np.random.default_rng(3)
+    for steps in (1, code.m + 1, 3 * code.m + code.t - 1):
+        for start_phase in (0, code.t - 1):
+            u, v, term_fail = pm.encode(code, rng.integers(0, 2, (steps, cfg.lanes)), cfg=cfg, start_phase=start_phase)
+            if term_fail:
+                errors.append(f"model tail of a {steps}-step frame from phase {start_phase} leaves state")
+    cache.parent.mkdir(parents=True, exist_ok=True)
+    cache.write_text("".join(error + "\n" for error in errors))
+    return name, errors
+
+
+def test_termination(groups, jobs):
+    items = scenario_codes(groups)
+    with Pool(jobs) as pool:
+        for name, errors in pool.map(termination_errors, items):
+            for error in errors:
+                check(False, f"{name}: {error}")
+    print(f"termination of {len(items)} codes checked against galois: " + " ".join(name for name, _ in items))
+
+
 if __name__ == "__main__":
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--groups", default="enc,dec", help="scenario groups whose codes are checked")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
     test_literal()
     test_clean_chains()
     test_zero_llrs()
+    test_timing_constants()
+    test_termination(set(args.groups.split(",")), args.jobs)
     print("FAIL test_model (%d)" % len(failures) if failures else "PASS test_model")
     sys.exit(1 if failures else 0)
