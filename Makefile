@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests formal formal-deep synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-tests known-units py-tests top-tests sweep regress formal formal-deep synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -88,6 +88,17 @@ top-tests:
 	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 test: unit-tests known-units py-tests top-tests
+
+# BUILD SWEEP AND RANDOM REGRESSION (outside CI)
+# Each takes JOBS simulations at a time and builds two configurations at a time.
+SEEDS ?= 200
+sweep:
+	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs sweep --scenarios-only --seed $(SEED) --jobs $(JOBS) \
+	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+
+regress:
+	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --regress 1 $(SEEDS) --seed $(SEED) --jobs $(JOBS) \
+	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 # FORMAL
 # The unbounded proof covers processor 0; formal-deep adds a bounded check of

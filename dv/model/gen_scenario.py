@@ -53,6 +53,7 @@ class Scenario:
         self.host = []
         self.info = []
         self.llr = []
+        self.sink = []  # (beats taken, stall cycles) of planned sink stalls
         self.args = [f"+SEED={seed}", "+MAX_CYCLES=400000"]
         self.codes = find_codes(cfg.m_max)
         self.slot_code = [None, None]
@@ -167,6 +168,12 @@ class Scenario:
                 fh.writelines(f"{g} {d:x} {u:x} {t}\n" for g, d, u, t in self.llr)
         elif os.path.exists(llr_path):
             os.remove(llr_path)
+        sink_path = os.path.join(folder, "sink.txt")
+        if self.sink:
+            with open(sink_path, "w") as fh:
+                fh.writelines(f"{after} {cycles}\n" for after, cycles in self.sink)
+        elif os.path.exists(sink_path):
+            os.remove(sink_path)
         with open(os.path.join(folder, "args"), "w") as fh:
             fh.write(" ".join(self.args) + "\n")
 
@@ -907,8 +914,369 @@ def dec_reset(cfg, seed, name):
     return sc
 
 
+# REWORKED UNITS
+def segmented(sc, stream, groups, pause):
+    """Frames in groups of at most one descriptor queue, each group pushed before its beats arrive.
+
+    Group k starts after `pause` idle cycles, which leave the host time to see the queue empty,
+    pop the records of group k-2 and push group k.
+    """
+    for index, group in enumerate(groups):
+        if index:
+            group[0]["pause"] = pause
+        for frame in group:
+            stream.add(frame)
+    counts = [sum(1 for frame in group if frame.get("fate") != "nodesc") for group in groups]
+    pushed = 0
+    start = None
+    for index, count in enumerate(counts):
+        if index:
+            sc.q(pm.DEC_Q_STATUS, 0, 0xFF)
+        if index >= 2:
+            for _ in range(counts[index - 2]):
+                sc.pop_record(1)
+        stream.push_descriptors(pushed, count)
+        pushed += count
+        if index == 0:
+            start = host_time(sc)
+    return start
+
+
+def dec_rate_cycle(cfg, seed, name):
+    """Lost frames followed by frames of another rate, and short frames back to back through every rate."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    m = min(code.m for code in sc.slot_code)
+    rng = sc.rng
+    groups = [
+        [{"length": 2 * m, "slot": 0, "rate": 0, "term": 1, "tag": 0xC00},
+         {"length": m, "slot": 0, "rate": 0, "term": 1, "fate": "lost"},
+         {"length": 2 * m, "slot": 0, "rate": 3, "term": 1},
+         {"length": m // 2, "slot": 1, "rate": 3, "term": 1, "fate": "lost"},
+         {"length": 9, "slot": 1, "rate": 1, "term": 1},
+         {"length": 5, "slot": 0, "rate": 2, "term": 1, "fate": "lost"},
+         {"length": 3, "slot": 0, "rate": 0, "term": 1}],
+        [{"length": rng.randint(1, 9), "slot": 0, "rate": i % 4, "term": int(i == 7)} for i in range(8)],
+        [{"length": rng.randint(1, 6), "slot": i % 2, "rate": (3 - i) % 4, "term": 1} for i in range(8)],
+        [{"length": rng.randint(2, 7), "slot": 1, "rate": (i + 1) % 4, "term": int(i == 7)} for i in range(8)],
+        [{"length": 5, "slot": 1, "rate": 0, "term": 0},
+         {"length": 7, "slot": 1, "rate": 1, "term": 0, "fate": "lost"},
+         {"length": 6, "slot": 1, "rate": 3, "term": 0},
+         {"length": 4, "slot": 1, "rate": 2, "term": 1, "fate": "lost"},
+         {"length": m + 3, "slot": 0, "rate": 1, "term": 1},
+         {"length": 2, "slot": 0, "rate": 2, "term": 1}],
+    ]
+    stream = LlrStream(sc)
+    start = segmented(sc, stream, groups, cfg.dec_latency + 600)
+    beats = stream.write(noisy(sc, 0.6), start)
+    counts, _ = preview(sc, stream, beats)
+    assert counts.get(pm.CNT_DEC_LOST) == 5, counts
+    finish(sc)
+    return sc
+
+
+def dec_sink_stalls(cfg, seed, name):
+    """Sink stalls of 1, 10 and 100 cycles at many beat phases, some of them long enough to overflow."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = min(code.m for code in sc.slot_code)
+    frames = [{"length": 4 * m + 7 * i, "slot": i % 2, "rate": i % 4, "term": int(i % 3 != 1)} for i in range(8)]
+    for i, frame in enumerate(frames):
+        if frames[i - 1]["term"] == 0 and i:
+            frame["slot"] = frames[i - 1]["slot"]
+    run_loopback(sc, frames, ahead=4)
+    finish(sc)
+
+    # stalls by beats taken: single cycles at every phase of a frame start, a few tens, then long ones
+    plan = []
+    beat = 0
+    for offset in range(6):
+        beat += 1 + offset
+        plan.append((beat, 1))
+    for offset in (3, 17, 40, 41):
+        beat += 2 * m + offset
+        plan.append((beat, 10))
+    for offset in (m, 5, 3 * m):
+        beat += offset
+        plan.append((beat, 100))
+    for offset in range(4):
+        beat += m // 2 + offset
+        plan.append((beat, (1, 10, 100)[offset % 3]))
+    sc.sink = plan
+    loopback_args(sc, 650)
+    return sc
+
+
+def enc_nodesc_reset(cfg, seed, name):
+    """Information offered with no descriptor, and through a soft reset in a tail: no beat may be taken."""
+    sc = Scenario(name, cfg, seed)
+    setup(sc)
+    code = sc.slot_code[0]
+    length = 2 * code.m
+    sc.comment("beats wait from the start with no descriptor")
+    sc.idle(300)
+    sc.push(0, length, 0, 1, 1)
+    sc.frame_beats(length)
+    sc.frame_beats(length)
+    sc.comment("soft reset in the tail while the next frame waits")
+    sc.idle(length + max(1, min(code.tail) // 2))
+    sc.w(pm.CTRL, 1)
+    sc.idle(30)
+    sc.w(pm.CTRL, 0)
+    sc.pop_record(0)
+    sc.last_term[0] = 1
+    sc.idle(200)
+    sc.push(0, length, 0, 2, 1)
+    sc.frame_beats(40)
+    sc.idle(length + 200)
+    sc.push(0, 40, 1, 3, 1)
+    finish(sc)
+    return sc
+
+
+def read_slot_words(sc, slot, words):
+    """Read back every table index of a slot with TBL_DATA stepping, reserved ones as zero."""
+    cfg = sc.cfg
+    ranges = [(0x000, 2), (0x100, 4 * cfg.t_max), (0x400, 4 * cfg.t_max), (0x800, 8 * cfg.t_max)]
+    for first, count in ranges:
+        sc.w(pm.TBL_ADDR, slot << 16 | first)
+        for index in range(first, first + count):
+            mask = pm.slot_word_mask(cfg, index)
+            sc.r(pm.TBL_DATA, 0 if mask is None else words.get(index, 0) & mask)
+
+
+def tables_traffic(cfg, seed, name):
+    """Every word of both slots read back while both paths run, before and after a commit to the idle slot."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    m = sc.slot_code[0].m
+    long_frame = 160 * cfg.t_max + 4 * m
+
+    def both(length, slot, rate, term, tag):
+        for path in (0, 1):
+            sc.push(path, length, slot, rate, term, tag=tag)
+        sc.frame_beats(length)
+
+    sc.comment("slot 0 in use, slot 1 idle")
+    both(long_frame, 0, 1, 0, 0xD00)
+    both(long_frame, 0, 2, 1, 0xD01)
+    sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
+    read_slot_words(sc, 0, sc.codes[0][1])
+    read_slot_words(sc, 1, sc.codes[1][1])
+    sc.r(pm.TBL_STATUS, 0x010107, 0xFFFF0F)
+
+    sc.comment("rewrite and commit the idle slot during traffic")
+    sc.load_slot(1, 0)
+    read_slot_words(sc, 1, sc.codes[0][1])
+    read_slot_words(sc, 0, sc.codes[0][1])
+    sc.comment("slot 1 in use with its new code, slot 0 idle")
+    both(long_frame, 1, 3, 1, 0xD02)
+    sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
+    read_slot_words(sc, 1, sc.codes[0][1])
+    read_slot_words(sc, 0, sc.codes[0][1])
+    finish(sc)
+    loopback_args(sc, 600)
+    return sc
+
+
+# THROUGHPUT
+def full_rate(cfg, seed, name):
+    """Back-to-back frames mixing codes, rates, lengths and chain kinds at full line rate, with a commit to the
+    idle slot in mid-traffic."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    setup(sc)
+    rng = sc.rng
+    m = min(code.m for code in sc.slot_code)
+    tag = 0xE00
+
+    def frames(count, slots, long_min):
+        plan = []
+        for slot, term in chains(rng, count, slots, max_cont=2):
+            kind = rng.random()
+            length = rng.randint(1, m - 1) if kind < 0.25 else rng.randint(long_min, long_min + 4 * m)
+            plan.append({"length": length, "slot": slot, "rate": rng.randrange(4), "term": term})
+        return plan
+
+    def send(plan):
+        nonlocal tag
+        for frame in plan:
+            if len(sc.outstanding[0]) >= cfg.cmpl_depth - 2:
+                sc.pop_record(0)
+            if len(sc.outstanding[1]) >= cfg.cmpl_depth - 2:
+                sc.pop_record(1)
+            sc.q(pm.ENC_Q_STATUS, 0, 0xFC)
+            for path in (0, 1):
+                sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"], tag=tag)
+            tag += 1
+            sc.frame_beats(frame["length"], marker_rate=0.1)
+
+    send(frames(14, (0, 1), m))
+    sc.comment("slot 1 drains, then takes a new code while slot 0 runs")
+    quiet = frames(4, (0,), 3 * m)
+    quiet[-1]["length"] += 12 * 8 * cfg.t_max
+    send(quiet)
+    sc.q(pm.TBL_STATUS, 0, 0x8)
+    sc.load_slot(1, 0)
+    send(frames(14, (0, 1), m))
+    finish(sc)
+    loopback_args(sc, 550, delay=3, extra=("+THROUGHPUT=1",))
+    return sc
+
+
+# RANDOM REGRESSION
+REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
+
+
+def regress_stream(sc):
+    """Frames of random length, rate and fate on LLR in, with jitter, bursts, sink stalls and soft resets."""
+    cfg = sc.cfg
+    rng = sc.rng
+    m = min(code.m for code in sc.slot_code)
+    groups = []
+    slot = 0
+    term = 1
+    for _ in range(rng.randint(3, 6)):
+        group = []
+        for _ in range(rng.randint(2, cfg.dec_desc_depth)):
+            if term:
+                slot = rng.randrange(2)
+            term = int(rng.random() < 0.6)
+            kind = rng.random()
+            length = rng.randint(1, 9) if kind < 0.3 else rng.randint(m // 2, 4 * m)
+            frame = {"length": length, "slot": slot, "rate": rng.randrange(4), "term": term}
+            roll = rng.random()
+            if roll < 0.08:
+                frame["fate"] = "lost"
+            elif roll < 0.14:
+                frame["fate"] = "short"
+            elif roll < 0.18:
+                frame["fate"] = "noeof"
+            elif roll < 0.24:
+                frame["fate"] = "long"
+                frame["extra"] = rng.randint(1, 9)
+            elif roll < 0.28:
+                frame["fate"] = "nodesc"
+            elif roll < 0.34:
+                frame["burst"] = True
+            if rng.random() < 0.2:
+                frame["gap"] = lambda index: rng.choice((0, 0, 0, 1, 2, 5))
+            group.append(frame)
+        groups.append(group)
+    stream = LlrStream(sc)
+    for index, group in enumerate(groups):
+        if index:
+            group[0]["pause"] = cfg.dec_latency + 600
+        for frame in group:
+            stream.add(frame)
+            if frame.get("fate") in ("short", "noeof"):
+                frame["keep"] = rng.randint(1, max(1, len(frame["halves"]) - 1))
+    counts = [sum(1 for frame in group if frame.get("fate") != "nodesc") for group in groups]
+    pushed = 0
+    start = None
+    for index, count in enumerate(counts):
+        if index:
+            sc.q(pm.DEC_Q_STATUS, 0, 0xFF)
+            if rng.random() < 0.25:
+                sc.comment("decoder soft reset between groups")
+                sc.w(pm.CTRL, 2)
+                sc.idle(rng.randint(1, 20))
+                sc.w(pm.CTRL, 0)
+                sc.last_term[1] = 1
+                sc.drain(1)
+        while len(sc.outstanding[1]) + count > cfg.cmpl_depth:
+            sc.pop_record(1)
+        stream.push_descriptors(pushed, count)
+        pushed += count
+        if index == 0:
+            start = host_time(sc)
+    stream.write(noisy(sc, rng.choice((0.0, 0.5, 0.7))), start)
+    finish(sc)
+    plan = []
+    beat = 0
+    for _ in range(rng.randint(0, 12)):
+        beat += rng.randint(1, 300)
+        plan.append((beat, rng.choice((1, 3, 10, 40, 100))))
+    sc.sink = plan
+
+
+def regress_loopback(sc):
+    """Random frames through both paths, with backpressure, a slow sink and soft resets."""
+    cfg = sc.cfg
+    rng = sc.rng
+    frames = random_frames(sc, rng.randint(6, 16), 5 * cfg.m_max, short_long=0.0)
+    cut = rng.randrange(len(frames)) if rng.random() < 0.5 else None
+    for i, frame in enumerate(frames):
+        for path in (0, 1):
+            if i >= 3 and sc.outstanding[path]:
+                sc.pop_record(path)
+        if i == cut:
+            path = rng.randrange(2)
+            sc.comment(f"soft reset of path {path} under traffic")
+            sc.idle(rng.randint(0, 3 * cfg.m_max))
+            sc.w(pm.CTRL, 1 << path)
+            sc.idle(rng.randint(1, 40))
+            sc.w(pm.CTRL, 0)
+            sc.last_term[path] = 1
+            sc.drain(path)
+            sc.idle(cfg.dec_latency + 400)
+        for path in (0, 1):
+            sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"],
+                    tag=frame.setdefault("tag", (0x100 + i) & 0xFFFF))
+        sc.frame_beats(frame["length"], marker_rate=0.05)
+    finish(sc)
+    extra = [f"+SINK_READY_PCT={rng.choice((100, 95, 60, 30))}", f"+SINK_STALL_BURST={rng.choice((1, 3, 20))}",
+             f"+CODED_READY_PCT={rng.choice((100, 100, 80))}"]
+    loopback_args(sc, rng.choice((0, 600, 750)), delay=rng.randint(1, 9), extra=extra)
+
+
+def regress(seed, out):
+    """One random scenario; returns its name and build text."""
+    rng = random.Random(seed)
+    lanes, num_proc, m_max = REGRESS_BUILDS[0 if seed % 4 == 0 else rng.randrange(len(REGRESS_BUILDS))]
+    cfg = build_config(lanes, num_proc, m_max)
+    name = f"regress_{seed}"
+    kind = "stream" if rng.random() < 0.5 else "loopback"
+    sc = Scenario(name, cfg, seed, loopback=int(kind == "loopback"), path="dec")
+    setup(sc)
+    if kind == "stream":
+        regress_stream(sc)
+    else:
+        regress_loopback(sc)
+    sc.args[1] = "+MAX_CYCLES=2000000"
+    sc.write(out)
+    return name, cfg_text(cfg)
+
+
+# BUILD SWEEP
+# Builds beyond those of make test, run by make sweep. With the CI builds they cover
+# every processor count, lanes 1, 4 and 32, and m_max 16 to 128.
+SWEEP_BUILDS = [(1, 3, 16), (4, 4, 64), (1, 5, 32), (4, 6, 16), (1, 7, 64), (4, 8, 32), (1, 9, 128), (4, 10, 16),
+                (1, 11, 32), (4, 12, 128), (32, 4, 32), (32, 2, 16)]
+
+
+def build_config(lanes, num_proc, m_max):
+    return pm.Config.default(lanes=lanes, num_proc=num_proc, m_max=m_max, t_max=min(64, m_max // 2))
+
+
+def sweep_list():
+    rows = []
+    for lanes, num_proc, m_max in SWEEP_BUILDS:
+        cfg = build_config(lanes, num_proc, m_max)
+        stem = f"sweep_{lanes}_{num_proc}_{m_max}"
+        seed = 1000 + 16 * num_proc + lanes
+        rows += [
+            (f"{stem}_loopback", cfg, "sweep",
+             lambda n, cfg=cfg, seed=seed: dec_loopback(cfg, seed, n, 14, 5 * cfg.m_max, 700)),
+            (f"{stem}_binding", cfg, "sweep", lambda n, cfg=cfg, seed=seed: dec_binding(cfg, seed + 1, n)),
+            (f"{stem}_rates", cfg, "sweep", lambda n, cfg=cfg, seed=seed: dec_rate_cycle(cfg, seed + 2, n)),
+        ]
+    return rows
+
+
 def build_list():
     small_max = 4 * SMALL.m_max
+    lanes1 = build_config(1, 1, 16)
+    m64 = build_config(32, 12, 64)
     return [
         ("regs_tables", DEFAULT, "enc", lambda n: regs_tables(DEFAULT, 11, n)),
         ("enc_mix", DEFAULT, "enc", lambda n: enc_mix(DEFAULT, 12, n, 40, 3000)),
@@ -945,19 +1313,40 @@ def build_list():
         ("small_dec_overrun", SMALL, "dec", lambda n: dec_overrun(SMALL, 48, n)),
         ("small_dec_reset", SMALL, "dec", lambda n: dec_reset(SMALL, 49, n)),
         ("small_dec_overflow_chain", SMALL, "dec", lambda n: dec_overflow_chain(SMALL, 51, n)),
-    ]
+        ("dec_rate_cycle", DEFAULT, "dec", lambda n: dec_rate_cycle(DEFAULT, 52, n)),
+        ("dec_sink_stalls", DEFAULT, "dec", lambda n: dec_sink_stalls(DEFAULT, 53, n)),
+        ("enc_nodesc_reset", DEFAULT, "enc", lambda n: enc_nodesc_reset(DEFAULT, 54, n)),
+        ("tables_traffic", DEFAULT, "dec", lambda n: tables_traffic(DEFAULT, 55, n)),
+        ("full_rate", DEFAULT, "dec", lambda n: full_rate(DEFAULT, 56, n)),
+        ("small_dec_rate_cycle", SMALL, "dec", lambda n: dec_rate_cycle(SMALL, 57, n)),
+        ("small_dec_sink_stalls", SMALL, "dec", lambda n: dec_sink_stalls(SMALL, 58, n)),
+        ("small_enc_nodesc_reset", SMALL, "enc", lambda n: enc_nodesc_reset(SMALL, 59, n)),
+        ("small_tables_traffic", SMALL, "dec", lambda n: tables_traffic(SMALL, 60, n)),
+        ("small_full_rate", SMALL, "dec", lambda n: full_rate(SMALL, 61, n)),
+        ("lanes1_dec_loopback", lanes1, "dec", lambda n: dec_loopback(lanes1, 62, n, 14, 80, 700)),
+        ("lanes1_dec_binding", lanes1, "dec", lambda n: dec_binding(lanes1, 63, n)),
+        ("m64_dec_loopback", m64, "dec", lambda n: dec_loopback(m64, 64, n, 10, 320, 700)),
+    ] + sweep_list()
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*")
     parser.add_argument("--out", default=CASES)
+    parser.add_argument("--regress", type=int, nargs=2, metavar=("FIRST", "LAST"),
+                        help="write random scenarios for these seeds into --out and list them")
     args = parser.parse_args()
+    if args.regress:
+        for seed in range(args.regress[0], args.regress[1] + 1):
+            print(*regress(seed, args.out))
+        return
     listing = []
     for name, cfg, needs, make in build_list():
         folder = os.path.join(args.out, name)
         if not args.names or name in args.names:
             make(name).write(args.out)
+        if args.out != CASES:
+            continue
         loopback = int("+LOOPBACK=1" in open(os.path.join(folder, "args")).read().split())
         listing.append(f"{name} {cfg_text(cfg)} {loopback} {needs}")
     if args.out == CASES:

@@ -2,16 +2,20 @@
 """Build the top-level testbench per configuration and run the top-level tests.
 
 Scenario runs are checked by the reference model on their trace. Tests listed
-in dv/tests/known_issues.txt are run and reported, but do not fail the run.
+in dv/tests/known_issues.txt are run and reported as KNOWN, but do not fail the run.
 """
 import argparse
 import os
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases"
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import pfc_model  # noqa: E402
 
 
 def read_list(path):
@@ -29,10 +33,12 @@ def build(cfg, build_dir, verilator_flags):
     out.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", *verilator_flags, "-Mdir", str(out / "obj"), "--top-module", "pfc_tb_top", "-o", "sim",
            f"-DPFC_LANES={lanes}", f"-DPFC_NUM_PROC={procs}", f"-DPFC_M_MAX={m_max}", f"-DPFC_T_MAX={t_max}",
+           *(f"-DPFC_SPEC_{name}={pfc_model.SPEC_TIMING[name]}" for name in ("D_RX", "D_OUT", "LAT_ENC")),
            "-f", "rtl/pfc.f", "-f", "dv/tb/files.f"]
+    start = time.time()
     with open(out / "build.log", "w") as log:
         ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
-    return cfg, out, ok
+    return cfg, out, ok, time.time() - start
 
 
 def run(test, cfg_dir, seed, run_flags):
@@ -45,72 +51,109 @@ def run(test, cfg_dir, seed, run_flags):
         plusargs = [p.replace("=dv/", f"={ROOT}/dv/") for p in plusargs]
         args += [f"+TEST={test_name}", *plusargs]
     else:
-        case = ROOT / "dv" / "tests" / "cases" / scenario
+        case = Path(scenario)
         extra = (case / "args").read_text().split() if (case / "args").exists() else []
         args += ["+TEST=scenario", f"+SCENARIO={case}", f"+TRACE={out / 'trace.txt'}", *extra]
-    with open(out / "run.log", "w") as log:
-        rc = subprocess.run(args, cwd=out, stdout=log, stderr=subprocess.STDOUT, timeout=1800).returncode
+    start = time.time()
+    try:
+        with open(out / "run.log", "w") as log:
+            rc = subprocess.run(args, cwd=out, stdout=log, stderr=subprocess.STDOUT, timeout=3600).returncode
+    except subprocess.TimeoutExpired:
+        return name, False, ["wall-clock time-out after 3600 s"], time.time() - start
     log_text = (out / "run.log").read_text()
     if rc != 0 or "PASS" not in log_text:
-        return name, False, log_text.strip().splitlines()[-5:]
+        return name, False, log_text.strip().splitlines()[-5:], time.time() - start
     if kind == "scenario":
-        check = subprocess.run([sys.executable, "dv/model/check_trace.py", str(ROOT / "dv/tests/cases" / scenario),
-                                str(out / "trace.txt"), "--cfg", cfg], cwd=ROOT, capture_output=True, text=True)
+        check = subprocess.run([sys.executable, "dv/model/check_trace.py", scenario, str(out / "trace.txt"),
+                                "--cfg", cfg], cwd=ROOT, capture_output=True, text=True)
+        (out / "check.log").write_text(check.stdout + check.stderr)
         if check.returncode != 0:
-            return name, False, (check.stdout + check.stderr).strip().splitlines()[-5:]
-    return name, True, []
+            return name, False, (check.stdout + check.stderr).strip().splitlines()[-5:], time.time() - start
+    return name, True, [], time.time() - start
+
+
+def regress_tests(first, last, build_dir):
+    """Random scenarios written by the generator, one per seed."""
+    cases = build_dir / "cases"
+    cases.mkdir(parents=True, exist_ok=True)
+    listing = subprocess.run([sys.executable, "dv/model/gen_scenario.py", "--regress", str(first), str(last),
+                              "--out", str(cases)], cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    return [(name, cfg, "scenario", str(cases / name)) for name, cfg in (line.split() for line in listing.splitlines())]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/top")
     parser.add_argument("--needs", default="enc", help="comma list of scenario groups to run")
+    parser.add_argument("--scenarios-only", action="store_true", help="leave out the SystemVerilog tests")
+    parser.add_argument("--regress", type=int, nargs=2, metavar=("FIRST", "LAST"),
+                        help="run random scenarios of these seeds instead of the listed tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build-parallel", type=int, default=2, help="builds at a time")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--run-flags", default="")
     args = parser.parse_args()
 
-    needs = set(args.needs.split(","))
-    scenarios = [r for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[3] in needs]
-    tests = [(f"sv_{r[0]}", r[1], "sv", " ".join(r[2:])) for r in read_list(ROOT / "dv/tests/top_tests.txt")]
-    tests += [(r[0], r[1], "scenario", r[0]) for r in scenarios]
-    configs = sorted({t[1] for t in tests})
+    build_dir = ROOT / args.build
+    if args.regress:
+        tests = regress_tests(args.regress[0], args.regress[1], build_dir)
+    else:
+        needs = set(args.needs.split(","))
+        scenarios = [r for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[3] in needs]
+        tests = [] if args.scenarios_only else \
+            [(f"sv_{r[0]}", r[1], "sv", " ".join(r[2:])) for r in read_list(ROOT / "dv/tests/top_tests.txt")]
+        tests += [(r[0], r[1], "scenario", str(CASES / r[0])) for r in scenarios]
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
-        configs = sorted({t[1] for t in tests})
+    configs = sorted({t[1] for t in tests})
     known = {r[0]: " ".join(r[1:]) for r in read_list(ROOT / "dv/tests/known_issues.txt")} \
         if (ROOT / "dv/tests/known_issues.txt").exists() else {}
 
-    build_dir = ROOT / args.build
-    with ThreadPoolExecutor(max(1, min(len(configs), 2))) as pool:
-        built = {cfg: (out, ok) for cfg, out, ok in
-                 pool.map(lambda c: build(c, build_dir, args.verilator_flags.split()), configs)}
-    for cfg, (out, ok) in built.items():
-        if not ok:
-            print(f"FAIL build {cfg}: see {out / 'build.log'}")
+    # Runs of a build start as soon as it is built
+    start = time.time()
+    results = []
+    built_time = 0.0
+    with ThreadPoolExecutor(max(1, min(len(configs), args.build_parallel))) as builders, \
+            ThreadPoolExecutor(args.jobs) as runners:
+        builds = [builders.submit(build, cfg, build_dir, args.verilator_flags.split()) for cfg in configs]
+        runs = []
+        for done in as_completed(builds):
+            cfg, out, ok, seconds = done.result()
+            built_time = max(built_time, time.time() - start)
+            mine = [t for t in tests if t[1] == cfg]
+            if not ok:
+                print(f"FAIL build {cfg}: see {out / 'build.log'}", flush=True)
+                results += [(t[0], False, ["build failed"], 0.0) for t in mine]
+                continue
+            print(f"built {cfg} in {seconds:.0f} s", flush=True)
+            runs += [runners.submit(run, t, out, args.seed, args.run_flags.split()) for t in mine]
+        for done in as_completed(runs):
+            results.append(done.result())
+            name, ok, _, seconds = results[-1]
+            print(f"{'ran' if ok else 'failed'} {name} in {seconds:.0f} s", flush=True)
+    order = {t[0]: i for i, t in enumerate(tests)}
+    results.sort(key=lambda result: order[result[0]])
 
-    runnable = [t for t in tests if built[t[1]][1]]
-    with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda t: run(t, built[t[1]][0], args.seed, args.run_flags.split()), runnable))
-    results += [(t[0], False, ["build failed"]) for t in tests if not built[t[1]][1]]
-
-    passed = failed = 0
-    for name, ok, tail in results:
+    passed = failed = known_failed = 0
+    for name, ok, tail, seconds in results:
         if ok:
             passed += 1
-            print(f"PASS {name}" + (" (listed as a known issue; remove it from the list)" if name in known else ""))
+            print(f"PASS {name} ({seconds:.0f} s)" + (" (listed as a known issue; remove it from the list)"
+                                                       if name in known else ""))
         elif name in known:
-            passed += 0
+            known_failed += 1
             print(f"KNOWN {name}: {known[name]}")
+            for line in tail[-2:]:
+                print(f"    {line}")
         else:
             failed += 1
             print(f"FAIL {name}")
             for line in tail:
                 print(f"    {line}")
-    known_failed = sum(1 for n, ok, _ in results if not ok and n in known)
-    print(f"top: {passed} passed, {failed} failed" + (f", {known_failed} known" if known_failed else ""))
+    print(f"top: {passed} passed, {failed} failed" + (f", {known_failed} known" if known_failed else "")
+          + f" ({len(configs)} builds done after {built_time:.0f} s, {time.time() - start:.0f} s in all)")
     sys.exit(1 if failed else 0)
 
 

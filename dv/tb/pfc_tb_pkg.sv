@@ -33,13 +33,23 @@ package pfc_tb_pkg;
   localparam logic [15:0] REG_TBL_STATUS = 16'h30C;
 
   // Timing constants as the specification tabulates them, kept apart from the
-  // package copies so that a drift between the two shows up as a failure.
-  localparam int unsigned SPEC_D_RX = 5;
+  // package copies so that a drift between the two shows up as a failure. The
+  // top-level runs define them from the specification's latency table.
+`ifndef PFC_SPEC_D_RX
+  `define PFC_SPEC_D_RX 5
+`endif
+`ifndef PFC_SPEC_D_OUT
+  `define PFC_SPEC_D_OUT 2
+`endif
+`ifndef PFC_SPEC_LAT_ENC
+  `define PFC_SPEC_LAT_ENC 4
+`endif
+  localparam int unsigned SPEC_D_RX = `PFC_SPEC_D_RX;
   localparam int unsigned SPEC_L_HEAD = 4;
   localparam int unsigned SPEC_P_PROC = 6;
   localparam int unsigned SPEC_L_TAIL = 4;
-  localparam int unsigned SPEC_D_OUT = 2;
-  localparam int unsigned SPEC_LAT_ENC = 4;
+  localparam int unsigned SPEC_D_OUT = `PFC_SPEC_D_OUT;
+  localparam int unsigned SPEC_LAT_ENC = `PFC_SPEC_LAT_ENC;
 
   function automatic int unsigned spec_latency(int unsigned num_proc, int unsigned m_max);
     return SPEC_L_HEAD + num_proc * (m_max + SPEC_P_PROC) + SPEC_L_TAIL;
@@ -682,12 +692,18 @@ package pfc_tb_pkg;
 
   // DEFRAMER SINK ON DECODED OUT
   class pfc_tb_sink;
+    typedef struct {
+      longint unsigned after;  // beats taken before the stall starts
+      int              cycles;
+    } stall_t;
+
     virtual pfc_tb_stream_if dec;
     virtual pfc_tb_sys_if sys;
     int ready_percent;
     int stall_burst;
     longint unsigned last_beat;
     longint unsigned beats;
+    stall_t plan[$];
 
     function new(virtual pfc_tb_stream_if dec, virtual pfc_tb_sys_if sys);
       this.dec = dec;
@@ -695,6 +711,27 @@ package pfc_tb_pkg;
       ready_percent = plusarg_int("SINK_READY_PCT", 100);
       stall_burst = plusarg_int("SINK_STALL_BURST", 1);
       if (stall_burst < 1) stall_burst = 1;
+    endfunction
+
+    function void load_file(string path);
+      int fd;
+      int line_number;
+      string text;
+      stall_t stall;
+      fd = $fopen(path, "r");
+      if (fd == 0) fail($sformatf("cannot open %s", path));
+      line_number = 0;
+      while ($fgets(
+          text, fd
+      ) != 0) begin
+        line_number++;
+        text = clean_line(text);
+        if (text == "") continue;
+        if ($sscanf(text, "%d %d", stall.after, stall.cycles) != 2)
+          fail($sformatf("%s:%0d: cannot parse stall", path, line_number));
+        plan.push_back(stall);
+      end
+      $fclose(fd);
     endfunction
 
     task run();
@@ -706,6 +743,13 @@ package pfc_tb_pkg;
           last_beat = sys.cycle;
           beats++;
         end
+
+        // Planned stalls start once the given number of beats has been taken
+        if (stall == 0 && plan.size() != 0 && beats >= plan[0].after) begin
+          stall = plan[0].cycles;
+          void'(plan.pop_front());
+        end
+
         if (stall > 0) begin
           stall--;
           dec.tready <= 1'b0;
