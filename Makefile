@@ -92,13 +92,14 @@ test: unit-tests known-units py-tests top-tests
 # BUILD SWEEP AND RANDOM REGRESSION (outside CI)
 # Each takes JOBS simulations at a time and builds two configurations at a time.
 SEEDS ?= 200
+BUILD_PARALLEL ?= 2
 sweep:
 	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs sweep --scenarios-only --seed $(SEED) --jobs $(JOBS) \
-	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+	  --build-parallel $(BUILD_PARALLEL) --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 regress:
-	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --regress 1 $(SEEDS) --seed $(SEED) --jobs $(JOBS) \
-	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/regress --regress 1 $(SEEDS) --seed $(SEED) --jobs $(JOBS) \
+	  --build-parallel $(BUILD_PARALLEL) --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 # FORMAL
 # The unbounded proof covers processor 0; formal-deep adds a bounded check of

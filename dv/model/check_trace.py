@@ -9,8 +9,8 @@ import numpy as np  # noqa: E402
 import check_galois  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
-ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CODED": 6, "LLR": 7, "DEC": 8,
-         "DSTALL": 9, "AXWC": 10, "IRQ": 11, "EV": 12}
+ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
+         "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
 
 
@@ -71,6 +71,7 @@ class Checker:
         self.regs = pm.Registers(cfg, [self.enc, self.dec])
         self.deferred = []
         self.cstall = set()
+        self.coded_low = set()  # coded TREADY low, with or without a beat waiting
         self.dstall = set()
         self.resets = []
         self.coded_beats = 0
@@ -284,7 +285,7 @@ class Checker:
         # latency of a beat completed by an information step
         if last_half.info_cycle is not None:
             start = last_half.info_cycle
-            if not any(c in self.cstall for c in range(start, cycle)):
+            if not any(c in self.coded_low for c in range(start, cycle)):
                 self.latency_checked += 1
                 expected = pm.LAT_ENC + (1 if user["partial"] else 0)
                 if cycle - start != expected:
@@ -336,7 +337,7 @@ class Checker:
             if entry["push"] >= ready - 8:
                 late += 1
                 continue
-            if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.cstall):
+            if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.coded_low):
                 continue
             if any(before["cycle"] - 16 <= c <= entry["cycle"] for c in self.resets):
                 continue
@@ -540,6 +541,7 @@ class Checker:
             "CODED": lambda c, f: self.on_coded(c, *f[:3]),
             "CSTEP": lambda c, f: self.on_cstep(c, *f[:3]),
             "CSTALL": lambda c, f: None,
+            "CLOW": lambda c, f: None,
             "LLR": lambda c, f: self.dec.llr(c, *f[:3]),
             "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
             "DSTALL": lambda c, f: None,
@@ -550,6 +552,9 @@ class Checker:
         for cycle, _, _, kind, fields in self.trace:
             if kind == "CSTALL":
                 self.cstall.add(cycle)
+                self.coded_low.add(cycle)
+            elif kind == "CLOW":
+                self.coded_low.add(cycle)
             elif kind == "DSTALL":
                 self.dstall.add(cycle)
         for cycle, _, _, kind, fields in self.trace:

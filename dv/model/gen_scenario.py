@@ -1162,6 +1162,13 @@ def regress_stream(sc):
                 frame["gap"] = lambda index: rng.choice((0, 0, 0, 1, 2, 5))
             group.append(frame)
         groups.append(group)
+
+    # a plain frame last, so that every open frame and lost descriptor before it resolves
+    last = groups[-1][-1]
+    groups[-1].append({"length": rng.randint(1, m), "slot": last["slot"] if not last["term"] else rng.randrange(2),
+                       "rate": rng.randrange(4), "term": 1})
+    if len(groups[-1]) > cfg.dec_desc_depth:
+        groups.append([groups[-1].pop()])
     stream = LlrStream(sc)
     for index, group in enumerate(groups):
         if index:
@@ -1226,7 +1233,7 @@ def regress_loopback(sc):
     finish(sc)
     extra = [f"+SINK_READY_PCT={rng.choice((100, 95, 60, 30))}", f"+SINK_STALL_BURST={rng.choice((1, 3, 20))}",
              f"+CODED_READY_PCT={rng.choice((100, 100, 80))}"]
-    loopback_args(sc, rng.choice((0, 600, 750)), delay=rng.randint(1, 9), extra=extra)
+    loopback_args(sc, rng.choice((300, 600, 750)), delay=rng.randint(1, 9), extra=extra)
 
 
 def regress(seed, out):

@@ -27,10 +27,12 @@ def read_list(path):
     return rows
 
 
-def build(cfg, build_dir, verilator_flags):
+def build(cfg, build_dir, verilator_flags, reuse=False):
     lanes, procs, m_max, t_max = cfg.split(",")
     out = build_dir / f"cfg_{lanes}_{procs}_{m_max}_{t_max}"
     out.mkdir(parents=True, exist_ok=True)
+    if reuse and (out / "obj" / "sim").exists():
+        return cfg, out, True, 0.0
     cmd = ["verilator", *verilator_flags, "-Mdir", str(out / "obj"), "--top-module", "pfc_tb_top", "-o", "sim",
            f"-DPFC_LANES={lanes}", f"-DPFC_NUM_PROC={procs}", f"-DPFC_M_MAX={m_max}", f"-DPFC_T_MAX={t_max}",
            *(f"-DPFC_SPEC_{name}={pfc_model.SPEC_TIMING[name]}" for name in ("D_RX", "D_OUT", "LAT_ENC")),
@@ -90,6 +92,7 @@ def main():
                         help="run random scenarios of these seeds instead of the listed tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build-parallel", type=int, default=2, help="builds at a time")
+    parser.add_argument("--reuse", action="store_true", help="run on existing builds without rebuilding them")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--verilator-flags", default="")
@@ -117,7 +120,7 @@ def main():
     built_time = 0.0
     with ThreadPoolExecutor(max(1, min(len(configs), args.build_parallel))) as builders, \
             ThreadPoolExecutor(args.jobs) as runners:
-        builds = [builders.submit(build, cfg, build_dir, args.verilator_flags.split()) for cfg in configs]
+        builds = [builders.submit(build, cfg, build_dir, args.verilator_flags.split(), args.reuse) for cfg in configs]
         runs = []
         for done in as_completed(builds):
             cfg, out, ok, seconds = done.result()

@@ -167,7 +167,9 @@ module pfc_tb_protocol #(
   end
 
   // A reset can cut a coded frame, and LLR stimulus may leave out an eof on
-  // purpose, so the LLR walk restarts at every sof.
+  // purpose, so the LLR walk restarts at every sof. The walks restart only
+  // while a soft reset is set, because a CTRL write for the other path must
+  // not end a frame.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [1:0] walk;
     if (!rst_n) begin
@@ -175,7 +177,7 @@ module pfc_tb_protocol #(
       llr_in_frame   <= 1'b0;
       dec_in_frame   <= 1'b0;
     end else begin
-      if (enc_srst_near) coded_in_frame <= 1'b0;
+      if (ctrl_shadow[0]) coded_in_frame <= 1'b0;
       else if (m_coded_tvalid && m_coded_tready) begin
         walk = frame_walk(coded_in_frame, m_coded_tuser, 1'b0);
         coded_in_frame <= walk[0];
@@ -184,7 +186,7 @@ module pfc_tb_protocol #(
         walk = frame_walk(llr_in_frame, s_llr_tuser, 1'b1);
         llr_in_frame <= walk[0];
       end
-      if (dec_srst_near) dec_in_frame <= 1'b0;
+      if (ctrl_shadow[1]) dec_in_frame <= 1'b0;
       else if (m_dec_tvalid && m_dec_tready) dec_in_frame <= !m_dec_tlast;
     end
   end

@@ -149,6 +149,7 @@ module pfc_tb_top;
     if (coded_tvalid && coded.tready)
       trace.line(sys.cycle, $sformatf("CODED %0h %0h %0h", coded_tdata, coded_tuser, coded_tlast));
     if (coded_tvalid && !coded.tready) trace.line(sys.cycle, "CSTALL");
+    if (!coded_tvalid && !coded.tready && sys.rst_n) trace.line(sys.cycle, "CLOW");
     if (llr.tvalid)
       trace.line(sys.cycle, $sformatf(
                  "LLR %0h %0h %0h", llr.tdata[LLR_BITS-1:0], llr.tuser[PK_USER_W-1:0], llr.tlast));
