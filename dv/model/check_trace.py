@@ -453,12 +453,12 @@ class Checker:
 
     def full_rate(self):
         """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs."""
-        for counter, name in ((pm.CNT_UNDERRUN, "UNDERRUN"), (pm.CNT_OVERRUN, "OVERRUN"), (pm.CNT_NO_DESC, "NO_DESC"),
-                              (pm.CNT_DEC_LOST, "DEC_LOST")):
+        if self.dec.gaps:
+            self.fail(0, f"UNDERRUN events at full line rate (first before {self.describe_step(self.dec.gaps[0])})", 0,
+                      len(self.dec.gaps))
+        for counter, name in ((pm.CNT_OVERRUN, "OVERRUN"), (pm.CNT_NO_DESC, "NO_DESC"), (pm.CNT_DEC_LOST, "DEC_LOST")):
             if self.totals[counter]:
-                where = f" (first before {self.describe_step(self.dec.gaps[0])})" \
-                    if counter == pm.CNT_UNDERRUN and self.dec.gaps else ""
-                self.fail(0, f"{name} events at full line rate{where}", 0, self.totals[counter])
+                self.fail(0, f"{name} events at full line rate", 0, self.totals[counter])
         for frame in self.dec.frames:
             if frame.record.status & pm.ST_ERRORS:
                 self.fail(frame.record.done_cycle, f"record of frame tag {frame.desc.tag:04x} at full line rate",

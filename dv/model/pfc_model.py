@@ -890,7 +890,8 @@ class Registers:
 # DECODER PATH
 def unpack_llrs(tdata, count):
     """The first `count` 6-bit LLRs of a beat, sign-extended, -32 saturated to -31."""
-    raw = np.frombuffer(int(tdata).to_bytes(6 * count // 8 + 1, "little"), dtype=np.uint8)
+    tdata = int(tdata) & ((1 << (6 * count)) - 1)  # half 1 of a partial beat is not valid
+    raw = np.frombuffer(tdata.to_bytes(6 * count // 8 + 1, "little"), dtype=np.uint8)
     bits = np.unpackbits(raw, bitorder="little")[:6 * count].reshape(count, 6).astype(np.int32)
     values = bits @ (1 << np.arange(6, dtype=np.int32))
     values = np.where(values >= 32, values - 64, values)
@@ -1229,7 +1230,6 @@ class DecoderPath:
         elif step.slot != segment.steps[-1].slot + 1:
             self.gaps.append(step)
             frame.record.status |= ST_UNDERRUN
-            self.event(step.slot + HEAD, CNT_UNDERRUN)
         step.segment = segment
         segment.steps.append(step)
         frame.steps.append(step)
@@ -1453,6 +1453,16 @@ class DecoderPath:
             frame.last_data = data[-1] if data else None
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
+
+        # A gap counts when the step after it enters the head, so a reset before that drops it.
+        entered = []
+        for step in self.gaps:
+            when = step.slot + HEAD
+            if any(step.arrival <= cut < when for cut, _ in self.cuts):
+                continue
+            entered.append(step)
+            checker.regs.event_at(when, CNT_UNDERRUN)
+        self.gaps = entered
 
         # records and their counter events
         for frame in self.frames:
