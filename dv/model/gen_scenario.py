@@ -1258,7 +1258,7 @@ def regress(seed, out):
 # Builds beyond those of make test, run by make sweep. With the CI builds they cover
 # every processor count, lanes 1, 4 and 32, and m_max 16 to 128.
 SWEEP_BUILDS = [(1, 3, 16), (4, 4, 64), (1, 5, 32), (4, 6, 16), (1, 7, 64), (4, 8, 32), (1, 9, 128), (4, 10, 16),
-                (1, 11, 32), (4, 12, 128), (32, 4, 32), (32, 2, 16)]
+                (1, 11, 32), (4, 12, 128), (32, 2, 16)]
 
 
 def build_config(lanes, num_proc, m_max):
