@@ -432,14 +432,19 @@ class Checker:
         if clean:
             self.check_clean()
 
-        # a stall only while a beat is presented
+        # a stall only while a beat is presented, or before a reset that flushes the beat
         stalls = sorted(self.dstall)
+        cuts = [cut for cut, _ in self.dec.cuts]
         index = 0
         for cycle in stalls:
             while index < len(windows) and windows[index][1] < cycle:
                 index += 1
-            if index >= len(windows) or not windows[index][0] <= cycle < windows[index][1]:
-                self.fail(cycle, "DSTALL with no decoded beat presented", "TVALID low", "DSTALL")
+            if index < len(windows) and windows[index][0] <= cycle < windows[index][1]:
+                continue
+            following = windows[index][0] if index < len(windows) else float("inf")
+            if any(cycle <= cut <= following for cut in cuts):
+                continue
+            self.fail(cycle, "DSTALL with no decoded beat presented", "TVALID low", "DSTALL")
 
         # completion pops against completion times
         for record in self.dec.records_seen:

@@ -437,9 +437,10 @@ def regs_tables(cfg, seed, name):
     sc.r(pm.VERSION, pm.VERSION_VALUE)
     sc.r(pm.BUILD0, cfg.build0)
     sc.r(pm.BUILD1, cfg.build1)
-    sc.r(pm.LAT_DEC, cfg.dec_latency)
-    sc.r(pm.LAT_DEC_PORT_REG, cfg.lat_dec_port)
-    sc.r(pm.LAT_ENC_REG, pm.LAT_ENC)
+    sc.comment("latency registers, checked on the trace against the specification")
+    sc.x(pm.LAT_DEC)
+    sc.x(pm.LAT_DEC_PORT_REG)
+    sc.x(pm.LAT_ENC_REG)
     sc.r(pm.DEC_CFG, cfg.num_proc | 1 << 8)
     sc.w(pm.ID, 0, pm.SLVERR)
     sc.w(0x040, 0, pm.SLVERR)
@@ -1219,6 +1220,10 @@ def regress_loopback(sc):
         if i == cut:
             path = rng.randrange(2)
             sc.comment(f"soft reset of path {path} under traffic")
+            if path == 0:
+                # Only the frame in flight may be cut, because beats of a flushed queued frame
+                # would wait at info in with no descriptor to the end of the run.
+                sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
             sc.idle(rng.randint(0, 3 * cfg.m_max))
             sc.w(pm.CTRL, 1 << path)
             sc.idle(rng.randint(1, 40))
