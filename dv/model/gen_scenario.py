@@ -1288,7 +1288,7 @@ def sweep_list():
 def build_list():
     small_max = 4 * SMALL.m_max
     lanes1 = build_config(1, 1, 16)
-    m64 = build_config(32, 12, 64)
+    m64 = build_config(4, 3, 64)
     return [
         ("regs_tables", DEFAULT, "enc", lambda n: regs_tables(DEFAULT, 11, n)),
         ("enc_mix", DEFAULT, "enc", lambda n: enc_mix(DEFAULT, 12, n, 40, 3000)),
