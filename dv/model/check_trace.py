@@ -425,6 +425,10 @@ class Checker:
                               "zero syndrome", f"{len(bad)} unsatisfied, first (check, lane) {bad[0]}")
             chain = []
 
+    def handler_table(self, handlers):
+        """Trace line handlers by kind; a derived checker may add kinds or wrap these."""
+        return handlers
+
     def run(self):
         handlers = {
             "AXW": lambda c, f: self.on_axw(c, *f[:3]),
@@ -440,6 +444,7 @@ class Checker:
             "IRQ": lambda c, f: None,
             "EV": lambda c, f: None,
         }
+        handlers = self.handler_table(handlers)
         for cycle, _, _, kind, fields in self.trace:
             if kind == "CSTALL":
                 self.cstall.add(cycle)

@@ -23,6 +23,17 @@ def read_list(path):
     return rows
 
 
+def probe_defines(cfg, tests, needs):
+    """Test-path probes go into a build only when it runs test-path scenarios."""
+    return ["-DPFC_TB_BIST"] if any(t[1] == cfg and needs.get(t[0]) == "bist" for t in tests) else []
+
+
+def checker_script(case):
+    """A scenario folder may name its own trace checker."""
+    named = case / "checker"
+    return named.read_text().strip() if named.exists() else "dv/model/check_trace.py"
+
+
 def build(cfg, build_dir, verilator_flags):
     lanes, procs, m_max, t_max = cfg.split(",")
     out = build_dir / f"cfg_{lanes}_{procs}_{m_max}_{t_max}"
@@ -54,7 +65,8 @@ def run(test, cfg_dir, seed, run_flags):
     if rc != 0 or "PASS" not in log_text:
         return name, False, log_text.strip().splitlines()[-5:]
     if kind == "scenario":
-        check = subprocess.run([sys.executable, "dv/model/check_trace.py", str(ROOT / "dv/tests/cases" / scenario),
+        check = subprocess.run([sys.executable, checker_script(ROOT / "dv/tests/cases" / scenario),
+                                str(ROOT / "dv/tests/cases" / scenario),
                                 str(out / "trace.txt"), "--cfg", cfg], cwd=ROOT, capture_output=True, text=True)
         if check.returncode != 0:
             return name, False, (check.stdout + check.stderr).strip().splitlines()[-5:]
@@ -76,6 +88,7 @@ def main():
     scenarios = [r for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[3] in needs]
     tests = [(f"sv_{r[0]}", r[1], "sv", " ".join(r[2:])) for r in read_list(ROOT / "dv/tests/top_tests.txt")]
     tests += [(r[0], r[1], "scenario", r[0]) for r in scenarios]
+    needs_of = {r[0]: r[3] for r in scenarios}
     configs = sorted({t[1] for t in tests})
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
@@ -86,7 +99,8 @@ def main():
     build_dir = ROOT / args.build
     with ThreadPoolExecutor(max(1, min(len(configs), 2))) as pool:
         built = {cfg: (out, ok) for cfg, out, ok in
-                 pool.map(lambda c: build(c, build_dir, args.verilator_flags.split()), configs)}
+                 pool.map(lambda c: build(c, build_dir, args.verilator_flags.split() + probe_defines(c, tests, needs_of)),
+                          configs)}
     for cfg, (out, ok) in built.items():
         if not ok:
             print(f"FAIL build {cfg}: see {out / 'build.log'}")

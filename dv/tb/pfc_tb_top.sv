@@ -173,6 +173,40 @@ module pfc_tb_top;
     end
   end
 
+  // TEST PATH PROBES
+  // Built only with the test path in the tree (PFC_TB_BIST), and traced only
+  // with +BIST_TRACE=1, because the other trace checkers reject these lines.
+`ifdef PFC_TB_BIST
+  bit                     bist_trace;
+  logic [2*LANES*16-1:0] probe_noise;
+
+  initial bist_trace = plusarg_int("BIST_TRACE", 0) != 0;
+
+  always_comb begin
+    for (int j = 0; j < 2 * LANES; j++) probe_noise[16*j+:16] = dut.u_bist.noise[j];
+  end
+
+  always @(posedge clk) begin
+    if (bist_trace && sys.rst_n) begin
+      if (dut.tx_info_tvalid && dut.tx_info_tready)
+        trace.line(sys.cycle, $sformatf(
+                   "TXI %0h %0h %0h", dut.tx_info_tdata, dut.tx_info_tuser, dut.tx_info_tlast));
+      if (dut.tx_coded_tvalid && dut.tx_coded_tready)
+        trace.line(sys.cycle, $sformatf(
+                   "TXC %0h %0h %0h %0h %0h",
+                   dut.tx_coded_tdata,
+                   dut.tx_coded_tuser,
+                   dut.tx_coded_tlast,
+                   dut.u_bist.noise_valid,
+                   probe_noise
+                   ));
+      if (dut.rx_llr_tvalid)
+        trace.line(sys.cycle, $sformatf(
+                   "RXL %0h %0h %0h", dut.rx_llr_tdata, dut.rx_llr_tuser, dut.rx_llr_tlast));
+    end
+  end
+`endif
+
   // TEST SEQUENCE
   pfc_tb_host   host;
   pfc_tb_framer framer;

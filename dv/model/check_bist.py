@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import bist_model as bm  # noqa: E402
+import check_trace as ct  # noqa: E402
+import pfc_model as pm  # noqa: E402
+
+# Probe lines sort with the port lines of the same stream
+ct.ORDER.update({"TXI": ct.ORDER["INFO"], "TXC": ct.ORDER["CODED"], "RXL": ct.ORDER["LLR"]})
+
+# A read or write takes effect one edge before its handshake is traced, and a
+# settled value must hold over this many edges before it.
+WINDOW = 6
+
+
+class BistChecker(ct.Checker):
+    def __init__(self, folder, trace, cfg):
+        super().__init__(folder, trace, cfg)
+        self.config = dict(bm.CONFIG_RESET)
+        self.prbs = bm.Checker(cfg.lanes)
+        self.prbs_changed = -WINDOW - 1
+        self.statistics = bm.Statistics(cfg.lanes)
+        self.snapshots = [self.statistics.at(-1)]
+        self.looped = []
+        self.source = {}
+        self.counts = {"TXI": 0, "TXC": 0, "RXL": 0, "ignored": 0, "snapshot reads": 0}
+        self.final = None
+
+    def enabled(self, bit):
+        return bool(self.config[bm.BIST_CTRL] & bit)
+
+    # host
+    def on_axw(self, cycle, addr, data, resp):
+        if not bm.BIST_CTRL <= addr <= bm.BIST_CRC_DEC:
+            before = self.regs.ctrl
+            super().on_axw(cycle, addr, data, resp)
+            if addr == pm.CTRL and self.regs.ctrl & ~before & 3:
+                self.looped = []
+            if addr == pm.CTRL and self.regs.ctrl & ~before & 2:
+                self.prbs.close()
+                self.prbs_changed = cycle
+            return
+        if addr in bm.CONFIG_RESET:
+            expected = pm.OKAY if self.regs.ctrl & 3 == 3 else pm.SLVERR
+        elif addr == bm.BIST_CLEAR:
+            expected = pm.OKAY
+        else:
+            expected = pm.SLVERR
+        if resp != expected:
+            self.fail(cycle, f"write {addr:03x} <- {data:08x} response", expected, resp)
+        if resp != pm.OKAY:
+            return
+        if addr == bm.BIST_CLEAR:
+            self.statistics.clear(cycle - 1)
+            return
+        self.config[addr] = data & bm.CONFIG_MASK[addr]
+        if addr == bm.BIST_CTRL and not data & bm.CHK_EN:
+            self.prbs.close()
+            self.prbs_changed = cycle
+
+    def on_axr(self, cycle, addr, data, resp):
+        if not bm.BIST_CTRL <= addr <= bm.BIST_CRC_DEC:
+            super().on_axr(cycle, addr, data, resp)
+            return
+        what = f"read {addr:03x}"
+        if addr in bm.CONFIG_RESET:
+            expected = (self.config[addr], pm.OKAY)
+        elif addr == bm.BIST_STATUS:
+            self.take_snapshot(cycle)
+            if resp != pm.OKAY:
+                self.fail(cycle, what + " response", pm.OKAY, resp)
+            if cycle - self.prbs_changed > WINDOW and data & 1 != int(self.prbs.open):
+                self.fail(cycle, what + " CHK_IN_FRAME", int(self.prbs.open), data & 1)
+            if data & ~3:
+                self.fail(cycle, what + " unused bits", 0, f"{data:08x}")
+            return
+        elif addr in bm.SNAPSHOT:
+            self.counts["snapshot reads"] += 1
+            matching = [snap for snap in self.snapshots if snap[addr] == data]
+            if resp != pm.OKAY or not matching:
+                values = "/".join(sorted({f"{snap[addr]:08x}" for snap in self.snapshots}))
+                self.fail(cycle, what + " (snapshot)", f"{values}/{pm.OKAY}", f"{data:08x}/{resp}")
+            self.snapshots = matching
+            return
+        else:
+            expected = (0, pm.SLVERR)
+        if (data, resp) != expected:
+            self.fail(cycle, what, "%08x/%d" % expected, f"{data:08x}/{resp}")
+
+    def take_snapshot(self, cycle):
+        self.snapshots = []
+        for edge in range(cycle - WINDOW, cycle + 1):
+            values = self.statistics.at(edge)
+            if values not in self.snapshots:
+                self.snapshots.append(values)
+        self.final = self.snapshots[-1]
+
+    def on_rst(self, cycle, level):
+        super().on_rst(cycle, level)
+        if level == 0:
+            self.config = dict(bm.CONFIG_RESET)
+            self.prbs.close()
+            self.prbs_changed = cycle
+            self.statistics = bm.Statistics(self.cfg.lanes)
+            self.snapshots = [self.statistics.at(-1)]
+            self.looped = []
+
+    # streams
+    def take(self, cycle, stream, tdata):
+        if self.enabled(bm.CRC_EN):
+            self.statistics.take(cycle, stream, tdata)
+
+    def on_txi(self, cycle, fields):
+        tdata, tuser, tlast = fields[:3]
+        self.counts["TXI"] += 1
+        self.take(cycle, "info", tdata)
+        if not self.enabled(bm.PRBS_EN):
+            return
+        enc = self.enc
+        if enc.dropping:
+            expected = (0, 0, 1)
+            where = "drop beat after an encoder soft reset"
+        else:
+            record = enc.current["record"] if enc.current else (enc.queue[0] if enc.queue else None)
+            if record is None:
+                self.fail(cycle, "PRBS source beat", "no beat without an encoder descriptor", f"TXI {tdata:x}")
+            desc = record.desc
+            index = enc.current["data"] if enc.current else 0
+            key = id(record)
+            if key not in self.source:
+                self.source = {key: bm.Source(self.config[bm.BIST_CTRL] >> 8 & 3, self.config[bm.BIST_PRBS_SEED],
+                                              self.config[bm.BIST_MARKER], self.cfg.lanes, desc.length, desc.tag)}
+            expected = self.source[key].beat(index)
+            where = f"PRBS source step {index} of frame tag {desc.tag:04x}"
+        if (tdata, tuser & 1, tlast) != expected:
+            self.fail(cycle, where, "TXI %x %x %x" % expected, f"TXI {tdata:x} {tuser & 1:x} {tlast:x}")
+        self.base["INFO"](cycle, fields)
+
+    def on_port_info(self, cycle, fields):
+        if self.enabled(bm.PRBS_EN):
+            self.fail(cycle, "information in taken while PRBS_EN is set", "s_info_tready low", f"INFO {fields[0]:x}")
+        self.base["INFO"](cycle, fields)
+
+    def on_txc(self, cycle, fields):
+        tdata, tuser, tlast, noise_valid, noise = (list(fields) + [0, 0])[:5]
+        self.counts["TXC"] += 1
+        self.take(cycle, "coded", tdata)
+        if not self.enabled(bm.LB_EN):
+            return
+        samples = None
+        if self.enabled(bm.NOISE_EN) and noise_valid:
+            samples = bm.noise_samples(noise, self.cfg.lanes)
+        llrs = bm.loopback_llrs(tdata, self.config[bm.BIST_LB_K], samples, self.cfg.lanes)
+        self.looped.append((cycle + bm.D_LB, llrs, tuser, tlast))
+        self.base["CODED"](cycle, fields[:3])
+
+    def on_port_coded(self, cycle, fields):
+        if self.enabled(bm.LB_EN):
+            self.fail(cycle, "coded out transfer while LB_EN is set", "m_coded_tvalid low", f"CODED {fields[0]:x}")
+        self.base["CODED"](cycle, fields)
+
+    def on_rxl(self, cycle, fields):
+        tdata, tuser, tlast = fields[:3]
+        self.counts["RXL"] += 1
+        self.take(cycle, "llr", tdata)
+        if not self.enabled(bm.LB_EN):
+            return
+        if not self.looped:
+            self.fail(cycle, "loopback LLR beat", "no beat (nothing on tx_coded)", f"RXL {tdata:x} {tuser:x}")
+        due, llrs, user, last = self.looped.pop(0)
+        if (cycle, tdata, tuser, tlast) != (due, llrs, user, last):
+            self.fail(cycle, "loopback LLR beat", f"{due}: RXL {llrs:x} {user:x} {last:x}",
+                      f"{cycle}: RXL {tdata:x} {tuser:x} {tlast:x}")
+        self.base["LLR"](cycle, fields)
+
+    def on_port_llr(self, cycle, fields):
+        if self.enabled(bm.LB_EN):
+            self.counts["ignored"] += 1
+            self.statistics.take(cycle, "ignored", 1)
+            return
+        self.base["LLR"](cycle, fields)
+
+    def on_dec(self, cycle, fields):
+        tdata, tuser, tlast = fields[:3]
+        self.base["DEC"](cycle, fields)
+        self.take(cycle, "dec", tdata)
+        if not self.enabled(bm.CHK_EN):
+            return
+        was_open = self.prbs.open
+        bits, errors, frames = self.prbs.beat(self.config[bm.BIST_CTRL] >> 8 & 3, self.config[bm.BIST_PRBS_SEED],
+                                              tdata, tuser >> 15 & 0xFFFF, tuser >> 1 & 1, tuser >> 2 & 1, tlast)
+        if was_open != self.prbs.open:
+            self.prbs_changed = cycle
+        for kind, value in (("bits", bits), ("errs", errors), ("frames", frames)):
+            if value:
+                self.statistics.take(cycle, kind, value)
+
+    def handler_table(self, handlers):
+        """Probe lines join the base handlers; port lines are checked against the mode first."""
+        self.base = dict(handlers)
+        handlers = dict(handlers)
+        handlers.update({
+            "TXI": self.on_txi,
+            "TXC": self.on_txc,
+            "RXL": self.on_rxl,
+            "INFO": self.on_port_info,
+            "CODED": self.on_port_coded,
+            "LLR": self.on_port_llr,
+            "DEC": self.on_dec,
+        })
+        return handlers
+
+    # end of run
+    def check_decoded(self):
+        quiet = not self.enabled(bm.NOISE_EN) or self.config[bm.BIST_LB_KSIGMA] == 0
+        if self.enabled(bm.LB_EN) and quiet:
+            self.plus["LOOPBACK"] = "1"
+            self.plus["SIGMA_MILLI"] = "0"
+        super().check_decoded()
+
+    def run(self):
+        super().run()
+        if self.looped and not self.regs.ctrl & 3:
+            due, llrs, user, _ = self.looped[0]
+            self.fail(due, "loopback LLR beat", f"RXL {llrs:x} {user:x}", "end of trace")
+        if self.counts["TXI"] == 0 or self.counts["RXL"] == 0:
+            self.fail(0, "probe lines in the trace", "TXI and RXL lines (+BIST_TRACE=1)", "none")
+        if self.final is None or self.counts["snapshot reads"] < len(bm.SNAPSHOT):
+            self.fail(0, "statistics read at the end", "BIST_STATUS and every snapshot register", "missing")
+        if self.clean_checked and self.final[bm.BIST_CHK_ERRS_LO]:
+            self.fail(0, "bit errors of a noiseless loopback", 0, self.final[bm.BIST_CHK_ERRS_LO])
+
+    def summary(self):
+        final = self.final
+        bits = final[bm.BIST_CHK_BITS_LO] | final[bm.BIST_CHK_BITS_HI] << 32
+        errors = final[bm.BIST_CHK_ERRS_LO] | final[bm.BIST_CHK_ERRS_HI] << 32
+        frames = final[bm.BIST_CHK_FRAMES_LO] | final[bm.BIST_CHK_FRAMES_HI] << 32
+        return (f"{self.counts['TXI']} source steps, {self.coded_beats} looped beats, {self.dec_beats} decoded beats, "
+                f"{self.latency_checked_dec} decoder latencies, {self.clean_checked} clean frames; checker "
+                f"{bits} bits, {errors} errors, {frames} errored frames; {self.counts['ignored']} ignored LLR beats; "
+                f"CRC info {final[bm.BIST_CRC_INFO]:08x} coded {final[bm.BIST_CRC_CODED]:08x} "
+                f"LLR {final[bm.BIST_CRC_LLR]:08x} dec {final[bm.BIST_CRC_DEC]:08x}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario")
+    parser.add_argument("trace")
+    parser.add_argument("--cfg", help="lanes,num_proc,m_max,t_max")
+    args = parser.parse_args()
+    cfg = pm.Config.parse(args.cfg) if args.cfg else ct.scenario_config(args.scenario)
+    checker = BistChecker(args.scenario, args.trace, cfg)
+    try:
+        checker.run()
+    except ct.Mismatch as error:
+        print(f"FAIL {error}")
+        return 1
+    print(f"PASS {checker.name}: {checker.summary()}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
