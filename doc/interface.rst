@@ -100,6 +100,35 @@ and the code bit is v(t) = f[0] as usual. After the last tail step f must be
 zero in every lane. A nonzero state sets ``term_fail`` in the frame's
 completion record and counts; the next chain clears f in any case.
 
+A TAIL entry may be longer than the steps that zero the state, as long as
+it fits the 9-bit field. Once f is zero, every further tail step has u = 0
+and v = 0, so the extra steps are all-zero steps that the encoder sends
+like any tail step. They belong to the frame, so the decoder runs their
+checks. These include the checks that would otherwise fall past the frame
+end, such as the DM checks of the last M steps, so the bits near the end of
+the frame get all three of their checks. Without them residual errors
+gather in the last steps of a frame and the error rate of long terminated
+frames flattens. The decoder's schedule and latency are the same for every
+tail length. The cost is rate, because a frame of n information steps
+occupies n + tau + E steps when E steps are added.
+
+A host picks the tail length per slot when it loads the tables:
+
+- The shortest tail, as the table generator makes it, gives the highest
+  rate. Residual errors then gather in the last M steps of every
+  terminated frame, and they set the error floor of long frames.
+- An extension of E = M steps runs every check of the frame's bits and
+  removes most of the frame-end errors. It is the setting for terminated
+  frames many times longer than M, where its rate cost, M/(n + tau + M),
+  is small against the gain.
+- E = M/2 removes a large part of the frame-end errors at half the cost.
+  With frames of 16 M steps it reaches the same error rate as E = M once
+  the rate cost is charged to Eb/N0. The cost weighs more in shorter
+  frames, so E = M/2 is the better choice there.
+
+The table generator adds E steps to every entry with ``--tail-extension
+E``. Continuous frames have no tail and are not affected.
+
 Puncturing
 ~~~~~~~~~~
 
