@@ -185,14 +185,14 @@ def main():
                 print_positions(study, tally, ebn0)
             print()
 
+    # Crossings, then the same with the rate cost of the whole tail charged
     print()
-    print("%-5s %-20s %-20s" % ("E", "Eb/N0 at BER 1e-4", "Eb/N0 at BER 1e-5"))
+    print("%-5s %-14s %-14s %-14s %-14s" % ("E", "1e-4", "1e-5", "1e-4 charged", "1e-5 charged"))
     for extra in study.extensions:
-        cells = []
-        for target in (1e-4, 1e-5):
-            at = crossing(curves[extra], target)
-            cells.append("%.2f dB" % at if at is not None else "not crossed")
-        print("%-5d %-20s %-20s" % (extra, cells[0], cells[1]))
+        cost = 10 * np.log10(study.total_steps(extra) / study.steps)
+        found = [crossing(curves[extra], target) for target in (1e-4, 1e-5)]
+        cells = ["%.2f dB" % (at + shift) if at is not None else "not crossed" for shift in (0, cost) for at in found]
+        print("%-5d %-14s %-14s %-14s %-14s" % (extra, *cells))
     print("(%.0f s)" % (time.time() - started))
 
 
