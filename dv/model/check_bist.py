@@ -174,7 +174,13 @@ class BistChecker(ct.Checker):
         if (cycle, tdata, tuser, tlast) != (due, llrs, user, last):
             self.fail(cycle, "loopback LLR beat", f"{due}: RXL {llrs:x} {user:x} {last:x}",
                       f"{cycle}: RXL {tdata:x} {tuser:x} {tlast:x}")
-        self.base["LLR"](cycle, fields)
+        self.base["LLR"](cycle, [self.valid_llrs(tdata, tuser)] + list(fields[1:]))
+
+    def valid_llrs(self, tdata, tuser):
+        """Half 1 of a partial beat carries looped-back LLRs that the input ignores."""
+        if tuser & 1:
+            return tdata & ((1 << (6 * self.cfg.lanes)) - 1)
+        return tdata
 
     def on_port_llr(self, cycle, fields):
         if self.enabled(bm.LB_EN):

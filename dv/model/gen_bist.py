@@ -146,7 +146,7 @@ def faults(cfg, seed, name, select, sigma, max_len):
         fault_frame(sc, "lost", short_len, 1),
         fault_frame(sc, "lost", short_len + 1, 0),
         {"length": short_len, "slot": 1, "rate": 0, "term": 1},
-        dict(fault_frame(sc, "short", 1, 0), extra=1),
+        dict(fault_frame(sc, "short", 1, 0), extra=3 * sc.slot_code[0].m),
         {"length": short_len, "slot": 0, "rate": 2, "term": 1},
     ]
     traffic(sc, frames)
