@@ -11,6 +11,9 @@ import pfc_model as pm  # noqa: E402
 # Probe lines sort with the port lines of the same stream
 ct.ORDER.update({"TXI": ct.ORDER["INFO"], "TXC": ct.ORDER["CODED"], "RXL": ct.ORDER["LLR"]})
 
+# Sample variance of the loopback noise against KSIGMA, as a wiring check
+NOISE_TOLERANCE = 0.05
+
 # A read or write takes effect one edge before its handshake is traced, and a
 # settled value must hold over this many edges before it.
 WINDOW = 6
@@ -26,7 +29,8 @@ class BistChecker(ct.Checker):
         self.snapshots = [self.statistics.at(-1)]
         self.looped = []
         self.source = {}
-        self.counts = {"TXI": 0, "TXC": 0, "RXL": 0, "ignored": 0, "snapshot reads": 0}
+        self.counts = {"TXI": 0, "TXC": 0, "RXL": 0, "ignored": 0, "snapshot reads": 0, "noisy": 0}
+        self.noise = {"count": 0, "sum": 0, "squares": 0}
         self.final = None
 
     def enabled(self, bit):
@@ -153,6 +157,10 @@ class BistChecker(ct.Checker):
         samples = None
         if self.enabled(bm.NOISE_EN) and noise_valid:
             samples = bm.noise_samples(noise, self.cfg.lanes)
+            self.counts["noisy"] += 1
+            self.noise["count"] += len(samples)
+            self.noise["sum"] += sum(samples)
+            self.noise["squares"] += sum(x * x for x in samples)
         llrs = bm.loopback_llrs(tdata, self.config[bm.BIST_LB_K], samples, self.cfg.lanes)
         self.looped.append((cycle + bm.D_LB, llrs, tuser, tlast))
         self.base["CODED"](cycle, fields[:3])
@@ -238,6 +246,23 @@ class BistChecker(ct.Checker):
             self.fail(0, "statistics read at the end", "BIST_STATUS and every snapshot register", "missing")
         if self.clean_checked and self.final[bm.BIST_CHK_ERRS_LO]:
             self.fail(0, "bit errors of a noiseless loopback", 0, self.final[bm.BIST_CHK_ERRS_LO])
+        self.check_noise()
+
+    def check_noise(self):
+        """With noise on, nearly every looped beat meets valid samples of deviation KSIGMA (1/16 LLR units)."""
+        if not (self.enabled(bm.LB_EN) and self.enabled(bm.NOISE_EN) and self.config[bm.BIST_LB_KSIGMA]):
+            return
+        if self.counts["noisy"] < 0.99 * self.counts["TXC"]:
+            self.fail(0, "looped beats with valid noise", f"at least 99% of {self.counts['TXC']}", self.counts["noisy"])
+        count = self.noise["count"]
+        mean = self.noise["sum"] / count
+        deviation = (self.noise["squares"] / count - mean * mean) ** 0.5
+        target = self.config[bm.BIST_LB_KSIGMA] / 16
+        self.stats["noise_deviation"] = deviation / target
+        if abs(mean) > NOISE_TOLERANCE * target or abs(deviation / target - 1) > NOISE_TOLERANCE:
+            self.fail(0, f"loopback noise over {count} samples (1/16 LLR units)",
+                      f"mean 0, deviation {target:.1f} within {NOISE_TOLERANCE:.0%}",
+                      f"mean {mean:.2f}, deviation {deviation:.2f}")
 
     def summary(self):
         final = self.final
@@ -247,6 +272,9 @@ class BistChecker(ct.Checker):
         return (f"{self.counts['TXI']} source steps, {self.coded_beats} looped beats, {self.dec_beats} decoded beats, "
                 f"{self.latency_checked_dec} decoder latencies, {self.clean_checked} clean frames; checker "
                 f"{bits} bits, {errors} errors, {frames} errored frames; {self.counts['ignored']} ignored LLR beats; "
+                f"{self.counts['noisy']} beats with noise"
+                + (f" (deviation {self.stats['noise_deviation']:.3f} of KSIGMA); " if "noise_deviation" in self.stats else "; ")
+                + 
                 f"CRC info {final[bm.BIST_CRC_INFO]:08x} coded {final[bm.BIST_CRC_CODED]:08x} "
                 f"LLR {final[bm.BIST_CRC_LLR]:08x} dec {final[bm.BIST_CRC_DEC]:08x}")
 
