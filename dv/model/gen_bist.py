@@ -156,6 +156,53 @@ def faults(cfg, seed, name, select, sigma, max_len):
     return sc
 
 
+def modes(cfg, seed, name, select):
+    """PRBS source to the coded port under backpressure, the checker switched off, and soft resets in mid-frame."""
+    sc = BistScenario(name, cfg, seed)
+    gs.setup(sc)
+    m = sc.slot_code[0].m
+    prbs_seed = sc.rng.getrandbits(31)
+    port_mode = bm.PRBS_EN | bm.CHK_EN | bm.CRC_EN
+    configure(sc, select, prbs_seed, period=4, ctrl=port_mode)
+    traffic(sc, frame_plan(sc, 6, 4 * m))
+    settle(sc)
+    sc.read_counters()
+
+    sc.comment("checker off, decoded frames count nowhere")
+    configure(sc, select, prbs_seed, period=4, ctrl=bm.PRBS_EN | bm.CRC_EN)
+    traffic(sc, frame_plan(sc, 2, 2 * m))
+    settle(sc)
+    sc.read_counters()
+
+    sc.comment("encoder soft reset in mid-data, the source then sends one zero beat with TLAST")
+    configure(sc, select, prbs_seed, period=4, ctrl=port_mode)
+    length = 6 * m
+    traffic(sc, [{"length": length, "slot": 0, "rate": 1, "term": 1}])
+    sc.idle(length // 2)
+    sc.w(pm.CTRL, 1)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[0] = 1
+    traffic(sc, [{"length": 2 * m, "slot": 1, "rate": 0, "term": 1}])
+    settle(sc)
+    sc.read_counters()
+
+    sc.comment("decoder soft reset while decoded beats of a frame leave")
+    length = cfg.dec_latency + 4 * m
+    traffic(sc, [{"length": length, "slot": 1, "rate": 2, "term": 1}])
+    sc.idle(cfg.dec_latency + length // 2)
+    sc.w(pm.CTRL, 2)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[1] = 1
+    traffic(sc, [{"length": 2 * m, "slot": 0, "rate": 3, "term": 1}])
+    settle(sc)
+    sc.read_counters()
+    sc.args.extend(["+LOOPBACK=1", "+SIGMA_MILLI=650", "+LLR_SCALE_MILLI=1000", "+MODEM_DELAY=5",
+                    "+CODED_READY_PCT=60"])
+    return sc
+
+
 def build_list():
     return [
         ("bist_loopback", DEFAULT, "bist", lambda n: loopback(DEFAULT, 61, n, 3, 0.6, 10, 600, period=5)),
@@ -163,6 +210,8 @@ def build_list():
         ("bist_faults", DEFAULT, "bist", lambda n: faults(DEFAULT, 63, n, 3, 0.5, 300)),
         ("small_bist_loopback", SMALL, "bist", lambda n: loopback(SMALL, 64, n, 2, 0.6, 16, 4 * SMALL.m_max)),
         ("small_bist_faults", SMALL, "bist", lambda n: faults(SMALL, 65, n, 1, 0.5, 4 * SMALL.m_max)),
+        ("bist_modes", DEFAULT, "bist", lambda n: modes(DEFAULT, 67, n, 3)),
+        ("small_bist_modes", SMALL, "bist", lambda n: modes(SMALL, 68, n, 0)),
         ("lanes1_bist_faults", LANES1, "bist", lambda n: faults(LANES1, 66, n, 2, 0.5, 4 * LANES1.m_max)),
     ]
 
