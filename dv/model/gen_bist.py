@@ -49,6 +49,20 @@ def configure(sc, select, seed, k=0x40, sigma=0.0, period=0, gng_seed=1, ctrl=AL
     sc.w(bm.BIST_CLEAR, 0)
 
 
+def reset_values(sc):
+    sc.comment("test-path registers after reset")
+    for address, value in bm.CONFIG_RESET.items():
+        sc.r(address, value)
+    sc.r(bm.BIST_STATUS, 0, 0x1)
+    for address in bm.SNAPSHOT:
+        sc.r(address, 0)
+    sc.r(bm.BIST_CLEAR, 0, resp=pm.SLVERR)
+    sc.w(bm.BIST_STATUS, 0, pm.SLVERR)
+    sc.w(bm.BIST_CHK_BITS_LO, 0, pm.SLVERR)
+    sc.r(0x43C, 0, resp=pm.SLVERR)
+    sc.w(0x43C, 0, pm.SLVERR)
+
+
 def read_statistics(sc):
     sc.x(bm.BIST_STATUS)
     for address in bm.SNAPSHOT:
@@ -106,6 +120,7 @@ def ignored_beats(sc, count, after):
 def loopback(cfg, seed, name, select, sigma, count, max_len, k=0x40, period=0, extra_args=()):
     sc = BistScenario(name, cfg, seed)
     gs.setup(sc)
+    reset_values(sc)
     configure(sc, select, sc.rng.getrandbits(31), k=k, sigma=sigma, period=period, gng_seed=sc.rng.getrandbits(32))
     ignored_beats(sc, 5, gs.host_time(sc) + 200)
     frames = frame_plan(sc, count, max_len)
