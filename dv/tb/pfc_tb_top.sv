@@ -191,10 +191,10 @@ module pfc_tb_top;
   end
 
   // TEST PATH PROBES
-  // Built only with the test path in the tree (PFC_TB_BIST), and traced only
+  // Built only into builds that run test-path scenarios (PFC_TB_BIST), and traced only
   // with +BIST_TRACE=1, because the other trace checkers reject these lines.
 `ifdef PFC_TB_BIST
-  bit                     bist_trace;
+  bit                    bist_trace;
   logic [2*LANES*16-1:0] probe_noise;
 
   initial bist_trace = plusarg_int("BIST_TRACE", 0) != 0;
