@@ -269,7 +269,7 @@ class BistChecker(ct.Checker):
         bits = final[bm.BIST_CHK_BITS_LO] | final[bm.BIST_CHK_BITS_HI] << 32
         errors = final[bm.BIST_CHK_ERRS_LO] | final[bm.BIST_CHK_ERRS_HI] << 32
         frames = final[bm.BIST_CHK_FRAMES_LO] | final[bm.BIST_CHK_FRAMES_HI] << 32
-        return (f"{self.counts['TXI']} source steps, {self.coded_beats} looped beats, {self.dec_beats} decoded beats, "
+        return (f"{self.counts['TXI']} source steps, {self.coded_beats} coded beats, {self.dec_beats} decoded beats, "
                 f"{self.latency_checked_dec} decoder latencies, {self.clean_checked} clean frames; checker "
                 f"{bits} bits, {errors} errors, {frames} errored frames; {self.counts['ignored']} ignored LLR beats; "
                 f"{self.counts['noisy']} beats with noise"
