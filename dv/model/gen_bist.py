@@ -218,6 +218,42 @@ def modes(cfg, seed, name, select):
     return sc
 
 
+def loopback_resets(cfg, seed, name, select):
+    """Soft resets of each path while frames run through the loopback, which drops the beats it holds."""
+    sc = BistScenario(name, cfg, seed)
+    gs.setup(sc)
+    m = sc.slot_code[0].m
+    configure(sc, select, sc.rng.getrandbits(31), sigma=0.55, period=2, gng_seed=sc.rng.getrandbits(32))
+    traffic(sc, frame_plan(sc, 3, 3 * m))
+    settle(sc)
+    sc.read_counters()
+
+    sc.comment("decoder soft reset in mid-frame")
+    length = cfg.dec_latency + 4 * m
+    traffic(sc, [{"length": length, "slot": 0, "rate": 1, "term": 1}])
+    sc.idle(length // 2)
+    sc.w(pm.CTRL, 2)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[1] = 1
+    traffic(sc, [{"length": 2 * m, "slot": 1, "rate": 3, "term": 1}])
+    settle(sc)
+    sc.read_counters()
+
+    sc.comment("encoder soft reset in mid-data")
+    length = 6 * m
+    traffic(sc, [{"length": length, "slot": 1, "rate": 2, "term": 1}])
+    sc.idle(length // 2)
+    sc.w(pm.CTRL, 1)
+    sc.idle(20)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[0] = 1
+    traffic(sc, [{"length": 2 * m, "slot": 0, "rate": 0, "term": 1}])
+    settle(sc)
+    sc.read_counters()
+    return sc
+
+
 def build_list():
     return [
         ("bist_loopback", DEFAULT, "bist", lambda n: loopback(DEFAULT, 61, n, 3, 0.6, 10, 600, period=5)),
@@ -227,6 +263,8 @@ def build_list():
         ("small_bist_faults", SMALL, "bist", lambda n: faults(SMALL, 65, n, 1, 0.5, 4 * SMALL.m_max)),
         ("bist_modes", DEFAULT, "bist", lambda n: modes(DEFAULT, 67, n, 3)),
         ("small_bist_modes", SMALL, "bist", lambda n: modes(SMALL, 68, n, 0)),
+        ("bist_loopback_resets", DEFAULT, "bist", lambda n: loopback_resets(DEFAULT, 69, n, 3)),
+        ("small_bist_loopback_resets", SMALL, "bist", lambda n: loopback_resets(SMALL, 70, n, 1)),
         ("lanes1_bist_faults", LANES1, "bist", lambda n: faults(LANES1, 66, n, 2, 0.5, 4 * LANES1.m_max)),
     ]
 
