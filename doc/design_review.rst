@@ -161,6 +161,72 @@ Second review
        multigraph of degree 8, which twelve colors always cover.
      - dv/tests/test_tables.py (ten and eleven banks fail, twelve succeed)
 
+Test path, storage and timing review
+------------------------------------
+
+A later review read the second-phase plan (test path, table storage, the
+split of the LLR input and the port timing) against the requirements and
+this specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - The LLR input is split with depuncturing in its first stage. A
+       rate-1/2 frame is lost on the link while its descriptor is at the
+       head, and the next frame (rate 4/5) is grouped into steps with the
+       lost frame's rate. Back-to-back short frames of mixed rates fail
+       the same way with no loss at all.
+     - critical
+     - The first stage only splits beats into halves with their TUSER and
+       arrival cycle. Steps are assembled and depunctured after binding,
+       with the bound descriptor's rate.
+     - scenarios dec_rate_cycle and small_dec_rate_cycle (lost frames followed by frames of another rate, short frames back to back through every rate), and bist_faults, small_bist_faults and lanes1_bist_faults (lost descriptors in a PRBS loopback), all bit-exact against the model with constant latency
+   * - DR-14
+     - A register slice at decoded out fixes a beat's wait before the beat
+       is first offered, so after a long sink stall the marker is placed
+       early, and the slice entries are missing from the FIFO count. A
+       slice at information in accepts beats with no descriptor open, and
+       a soft reset then loses them.
+     - critical
+     - Register stages after the output FIFO count as FIFO entries, and
+       the wait runs until the first offer. Information TREADY comes from
+       a registered term for "the encoder can take a beat next cycle".
+     - scenarios dec_sink_stalls and small_dec_sink_stalls (sink stalls of 1, 10 and 100 cycles at many beat phases, some long enough to overflow), enc_nodesc_reset and small_enc_nodesc_reset (information offered with no descriptor and through a soft reset in a tail)
+   * - DR-15
+     - A self-synchronizing PRBS checker stays locked over a dropped frame
+       and charges its errors to the next good frame. At one lane it never
+       loses lock, and the bit error rate reads 50%.
+     - major
+     - The source restarts the sequence at every frame from the seed and
+       the tag. The checker loads the same state at every sof from the
+       decoded tag, and a frame closed early counts as errored without bit
+       errors for its missing steps.
+     - scenarios bist_faults, small_bist_faults and lanes1_bist_faults (lanes 32, 4 and 1): output FIFO overflow, lost descriptors and short frames in a PRBS loopback, with compared bits, bit errors and errored frames equal to the model's
+   * - DR-16
+     - A noise generator fixed at 64 samples per cycle is several times
+       the cell budget of the 4-lane layout build, and mapping arrays to
+       macros does not shrink it.
+     - major
+     - The generator makes 2L samples per cycle, and its synthesis
+       estimate is part of the layout budget.
+     - make synth-layout with the cell count by unit; not run yet with the test path in the layout build
+   * - DR-17
+     - Each reader's table copy holds only its own fields, so host
+       read-back of a TMASK word from the scheduler's copy returns zero,
+       and read-back from the controller's copy competes with the
+       controller on every step.
+     - major
+     - A full copy for the host is written beside the reader copies and
+       serves every read-back.
+     - scenarios tables_traffic and small_tables_traffic (every word of both slots read back while both paths run), tb_pfc_tbl
+
 Post-store depth
 ----------------
 
