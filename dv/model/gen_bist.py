@@ -5,7 +5,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import bist_model as bm  # noqa: E402
+import codes  # noqa: E402
 import gen_scenario as gs  # noqa: E402
+import gen_tables  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
 DEFAULT = gs.DEFAULT
@@ -254,6 +256,21 @@ def loopback_resets(cfg, seed, name, select):
     return sc
 
 
+def tail_extension(cfg, seed, name, select):
+    """Loopback frames of both slots with every tail extended by M all-zero steps."""
+    sc = BistScenario(name, cfg, seed)
+    for index, (code_name, _) in enumerate(sc.codes[:2]):
+        code = codes.load_code(os.path.join(gs.CASES, "codes", code_name))
+        longer = gen_tables.extend_tail(code, code.m)
+        sc.codes[index] = (code_name + " with tails extended by M", dict(codes.slot_words(longer)))
+    gs.setup(sc)
+    configure(sc, select, sc.rng.getrandbits(31), sigma=0.6, period=7, gng_seed=sc.rng.getrandbits(32))
+    traffic(sc, frame_plan(sc, 8, 3 * sc.slot_code[0].m))
+    settle(sc)
+    sc.read_counters()
+    return sc
+
+
 def build_list():
     return [
         ("bist_loopback", DEFAULT, "bist", lambda n: loopback(DEFAULT, 61, n, 3, 0.6, 10, 600, period=5)),
@@ -265,6 +282,8 @@ def build_list():
         ("small_bist_modes", SMALL, "bist", lambda n: modes(SMALL, 68, n, 0)),
         ("bist_loopback_resets", DEFAULT, "bist", lambda n: loopback_resets(DEFAULT, 69, n, 3)),
         ("small_bist_loopback_resets", SMALL, "bist", lambda n: loopback_resets(SMALL, 70, n, 1)),
+        ("bist_tail_extension", DEFAULT, "bist", lambda n: tail_extension(DEFAULT, 71, n, 3)),
+        ("small_bist_tail_extension", SMALL, "bist", lambda n: tail_extension(SMALL, 72, n, 2)),
         ("lanes1_bist_faults", LANES1, "bist", lambda n: faults(LANES1, 66, n, 2, 0.5, 4 * LANES1.m_max)),
     ]
 
