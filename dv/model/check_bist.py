@@ -162,7 +162,11 @@ class BistChecker(ct.Checker):
             self.noise["sum"] += sum(samples)
             self.noise["squares"] += sum(x * x for x in samples)
         llrs = bm.loopback_llrs(tdata, self.config[bm.BIST_LB_K], samples, self.cfg.lanes)
-        self.looped.append((cycle + bm.D_LB, llrs, tuser, tlast))
+
+        # A beat taken while a soft reset is held is dropped. A reset that starts
+        # clears the beats in flight in on_axw, which sorts after this beat's line.
+        if not self.regs.ctrl & 3:
+            self.looped.append((cycle + bm.D_LB, llrs, tuser, tlast))
         self.base["CODED"](cycle, fields[:3])
 
     def on_port_coded(self, cycle, fields):
