@@ -279,6 +279,7 @@ class BistChecker(ct.Checker):
                 f"{self.counts['noisy']} beats with noise"
                 + (f" (deviation {self.stats['noise_deviation']:.3f} of KSIGMA); " if "noise_deviation" in self.stats else "; ")
                 + 
+                f"{sum(self.chains_by_rate)} chains with zero syndrome at the encoder probe; "
                 f"CRC info {final[bm.BIST_CRC_INFO]:08x} coded {final[bm.BIST_CRC_CODED]:08x} "
                 f"LLR {final[bm.BIST_CRC_LLR]:08x} dec {final[bm.BIST_CRC_DEC]:08x}")
 
