@@ -537,6 +537,10 @@ class Checker:
                     self.chains_by_rate[rate] += 1
             chain = []
 
+    def handler_table(self, handlers):
+        """Trace line handlers by kind; a derived checker may add kinds or wrap these."""
+        return handlers
+
     def run(self):
         handlers = {
             "AXW": lambda c, f: self.on_axw(c, *f[:3]),
@@ -554,6 +558,7 @@ class Checker:
             "IRQ": lambda c, f: None,
             "EV": lambda c, f: None,
         }
+        handlers = self.handler_table(handlers)
         for cycle, _, _, kind, fields in self.trace:
             if kind == "CSTALL":
                 self.cstall.add(cycle)

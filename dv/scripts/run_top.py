@@ -27,6 +27,17 @@ def read_list(path):
     return rows
 
 
+def probe_defines(cfg, tests, needs):
+    """Test-path probes go into a build only when it runs test-path scenarios."""
+    return ["-DPFC_TB_BIST"] if any(t[1] == cfg and needs.get(t[0]) == "bist" for t in tests) else []
+
+
+def checker_script(case):
+    """A scenario folder may name its own trace checker."""
+    named = case / "checker"
+    return named.read_text().strip() if named.exists() else "dv/model/check_trace.py"
+
+
 def build(cfg, build_dir, verilator_flags, reuse=False):
     lanes, procs, m_max, t_max = cfg.split(",")
     out = build_dir / f"cfg_{lanes}_{procs}_{m_max}_{t_max}"
@@ -66,7 +77,7 @@ def run(test, cfg_dir, seed, run_flags):
     if rc != 0 or "PASS" not in log_text:
         return name, False, log_text.strip().splitlines()[-5:], time.time() - start
     if kind == "scenario":
-        check = subprocess.run([sys.executable, "dv/model/check_trace.py", scenario, str(out / "trace.txt"),
+        check = subprocess.run([sys.executable, checker_script(case), scenario, str(out / "trace.txt"),
                                 "--cfg", cfg], cwd=ROOT, capture_output=True, text=True)
         (out / "check.log").write_text(check.stdout + check.stderr)
         if check.returncode != 0:
@@ -100,6 +111,7 @@ def main():
     args = parser.parse_args()
 
     build_dir = ROOT / args.build
+    needs_of = {}
     if args.regress:
         tests = regress_tests(args.regress[0], args.regress[1], build_dir)
     else:
@@ -108,6 +120,7 @@ def main():
         tests = [] if args.scenarios_only else \
             [(f"sv_{r[0]}", r[1], "sv", " ".join(r[2:])) for r in read_list(ROOT / "dv/tests/top_tests.txt")]
         tests += [(r[0], r[1], "scenario", str(CASES / r[0])) for r in scenarios]
+        needs_of = {r[0]: r[3] for r in scenarios}
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
     configs = sorted({t[1] for t in tests})
@@ -120,7 +133,8 @@ def main():
     built_time = 0.0
     with ThreadPoolExecutor(max(1, min(len(configs), args.build_parallel))) as builders, \
             ThreadPoolExecutor(args.jobs) as runners:
-        builds = [builders.submit(build, cfg, build_dir, args.verilator_flags.split(), args.reuse) for cfg in configs]
+        flags = {cfg: args.verilator_flags.split() + probe_defines(cfg, tests, needs_of) for cfg in configs}
+        builds = [builders.submit(build, cfg, build_dir, flags[cfg], args.reuse) for cfg in configs]
         runs = []
         for done in as_completed(builds):
             cfg, out, ok, seconds = done.result()
