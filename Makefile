@@ -104,11 +104,12 @@ py-tests:
 	@$(PYTHON) dv/tests/test_tables.py
 	@$(PYTHON) dv/tests/test_model.py
 	@$(PYTHON) dv/model/accuracy.py --quick
+	@$(PYTHON) dv/tests/test_bist_model.py
 	@$(MAKE) --no-print-directory unit UNIT=pfc_gng
 	@$(PYTHON) dv/tests/test_gng.py --sim $(BUILD)/unit/pfc_gng/obj/sim --work $(BUILD)/gng
 
 # TOP-LEVEL TESTS
-TOP_NEEDS ?= enc,dec
+TOP_NEEDS ?= enc,dec,bist
 top-tests:
 	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) \
 	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
