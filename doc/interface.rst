@@ -751,9 +751,9 @@ The test path never changes L, LAT_ENC or the latency of a marker.
 Observation points
 ~~~~~~~~~~~~~~~~~~
 
-The testbench can probe these nets of ``pfc_top`` by name. Each stream has
-``_tvalid``, ``_tdata``, ``_tuser`` and ``_tlast``, with the widths of the
-matching port.
+The testbench can probe these nets of ``pfc_top`` by name. Each of the
+three streams has ``_tvalid``, ``_tdata``, ``_tuser`` and ``_tlast``, with
+the widths of the matching port.
 
 =====================  ========================================================
 Net                    Stream
@@ -764,6 +764,11 @@ Net                    Stream
                        the loopback, with ``tx_coded_tready``
 ``rx_llr_*``           LLR beats pfc_rmrx takes, after the loopback mux
                        (no ready)
+``code_step*``         unpunctured encoder steps into pfc_rmtx:
+                       ``code_step_valid``, ``code_step_ready`` and
+                       ``code_step`` (``code_step_t`` with ``u``, ``v`` and
+                       the step context, whose ``fresh``, ``first``, ``last``
+                       and ``tail`` flags mark chains, frames and tails)
 ``u_bist.noise``       noise samples of the current cycle, 2L x 16 bits, with
                        ``u_bist.noise_valid``
 =====================  ========================================================
