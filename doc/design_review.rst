@@ -216,7 +216,7 @@ this specification.
      - major
      - The generator makes 2L samples per cycle, and its synthesis
        estimate is part of the layout budget.
-     - make synth-layout with the cell count by unit; not run yet with the test path in the layout build
+     - make synth-layout with the cell count by unit; the noise generator is 35,980 of 166,067 cells at 4 lanes, and the build is over its 60,000-cell budget (see the synthesis note)
    * - DR-17
      - Each reader's table copy holds only its own fields, so host
        read-back of a TMASK word from the scheduler's copy returns zero,

@@ -171,7 +171,16 @@ timing report.
      - Peak memory
      - Command
    * - ``pfc_top_layout``
-     - main at bb0d70a (table rework, test path), merged into this branch
+     - main at 1662876 (table rework, test path, staged ``pfc_rmrx``,
+       registered ports, output FIFO in RAM), flow memory guard
+     - 166,067 (142)
+     - 33,839
+     - -1,774.1
+     - 16 min 52 s
+     - 0.72 GB
+     - ``make synth-layout``
+   * - ``pfc_top_layout``
+     - main at bb0d70a (table rework, test path)
      - 184,887 (141)
      - 36,108
      - -1,008.8
@@ -185,7 +194,7 @@ timing report.
      - -365.3
      - 14 min 56 s
      - 0.78 GB
-     - ``syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768 FLOW_VARIANT=flat``
+     - ``syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768 FLOW_VARIANT=flat`` (at bb0d70a)
    * - ``pfc_top``
      - main at d1eb5f0, earlier code table and tile rule
      - 2,976,730 (1,020)
@@ -201,28 +210,30 @@ a few register pairs. The flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-Cells of ``make synth-layout`` by kept module below ``u_top``. The decoder
-core shell with its controller, the registers, encoder, packer, output,
-time line and the test path outside the noise generator fall below the
-20,000 limit and are counted in the glue.
+Cells of ``make synth-layout`` at 1662876 by kept module below ``u_top``.
+The decoder core shell with its controller, the registers, encoder,
+packer, output, time line, the rest of ``pfc_rmrx`` and the test path
+outside the noise generator fall below the 20,000 limit and are counted in
+the glue.
 
-===================  ===========  =======
-Unit                 Cells        Macros
-===================  ===========  =======
-``pfc_dproc`` 0      24,750       61
-``pfc_dproc`` 1      24,974       61
-``pfc_gng``          36,099       0
-``pfc_rmrx``         21,652       1
-``pfc_sched``        27,185       0
-``pfc_tbl``          4,154        16
-glue in ``pfc_top``  46,073       0
-total                184,887      141
-===================  ===========  =======
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dproc`` 0        24,841       61
+``pfc_dproc`` 1        25,074       61
+``pfc_gng``            35,980       0
+``pfc_rmrx_buf``       22,779       1
+``pfc_sched``          26,171       0
+``pfc_tbl``            4,154        16
+glue in ``pfc_top``    27,068       3
+total                  166,067      142
+=====================  ===========  =======
 
-The 141 macros are 108 fakeram7_64x21, 26 fakeregfile_32x46, 6
-fakeregfile_128x64 and 1 fakeregfile_64x64. The layout build is 3.1 times the 60,000-cell budget. The noise
-generator alone is 36,099 cells, and each processor keeps about 25,000
-cells of logic and pipeline flops once its arrays are macros.
+The layout build is 2.8 times the 60,000-cell budget. The noise generator
+alone is 35,980 cells (about 4,500 per sample), and each processor keeps
+about 25,000 cells of logic and pipeline flops once its arrays are macros.
+No array above 4,096 bits is left outside the wrappers, so both targets now
+run with the flow's default memory guard.
 
 Full build
 ~~~~~~~~~~
@@ -246,31 +257,27 @@ Known issues
 
 - Both builds fail setup on the same path family. It starts at
   ``head_index`` of the decoder descriptor queue, passes the head
-  descriptor mux and the frame-start compares of ``pfc_rmrx`` and its
-  buffer, and ends in the DEC_LOST counter of ``pfc_regs`` (-928.1 ps in
-  the full build, -1,008.8 ps in the layout build) and the completion
-  backlog of ``pfc_cmpl_q``. The 30 worst endpoints of both runs are all in
-  this family. A flat synthesis of the layout build misses by 365.3 ps on
-  the same path, so most of the hierarchical figure comes from the kept
-  module boundaries it crosses. The staged ``pfc_rmrx`` has not been timed
-  yet.
-- The layout build is 184,887 cells against a budget of 60,000 (168,555
-  when synthesized flat).
+  descriptor mux and the frame-start logic of ``pfc_rmrx`` and its buffer,
+  and ends in the DEC_LOST counter of ``pfc_regs`` and the completion
+  backlog of ``pfc_cmpl_q``. It gives -928.1 ps in the full build (before
+  the rework), -1,008.8 ps and -365.3 ps (flat) in the layout build at
+  bb0d70a, and -1,774.1 ps in the layout build at 1662876. The staged
+  ``pfc_rmrx`` registers the compares that bind a frame, but the lost
+  decision still reaches the descriptor head through the buffer's overrun
+  decision for the arriving beat, and on this path it got longer. The 30
+  worst endpoints of every run are in this family.
+- The layout build is 166,067 cells against a budget of 60,000.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
   modules above 20,000 NAND2 equivalents, which merges ``pfc_len_mod`` into
   its parent.
-- The output FIFO of ``pfc_dout`` is still a flop array above 4,096 bits on
-  this branch, so both make targets raise the memory guard with
-  ``SYNTH_MEMORY_MAX_BITS=32768``. The configuration keeps the flow
-  default, and the override goes once the FIFO rework is merged.
 - The fakeregfile read-during-write behavior is assumed (see RAM macros).
 
 Not run
 -------
 
 - Placement, routing and timing with parasitics, for any top.
-- The full build after the table rework and with the present tile rule.
-- Either build with the staged ``pfc_rmrx`` and the decoded-out FIFO
-  behind the RAM wrapper, which were not on main during these runs.
+- The full build after the table rework and with the present tile rule. A
+  run on 1662876 was started and stopped before it finished, to free the
+  machine for the tests.
