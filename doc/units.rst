@@ -86,7 +86,10 @@ pfc_dec_core to pfc_dout
   exactly L_HEAD + num_proc x (m_max + P_PROC) cycles after the step
   entered. pfc_dout writes the output FIFO L_TAIL cycles later and raises
   ``dec_frame_done`` with the completion record when a frame's last step
-  is written.
+  is written. The output FIFO (pfc_dout_fifo) keeps its entries in a
+  pfc_ram_1r1w and ends in a registered port stage with two skid entries,
+  which count in the FIFO occupancy, so decoded TREADY reaches only that
+  stage.
 
 pfc_bist at the stream ports
   pfc_bist sits between the four ports and the paths. It drives
