@@ -95,8 +95,10 @@ pfc_bist at the stream ports
   drives ``rx_llr_*`` into pfc_rmrx (the loopback or LLR in). It watches
   decoded out without touching it. pfc_sched_enc shows the open encoder
   frame (``open_valid``, ``open_first``, ``open_last``, ``open_tag`` and
-  ``open_drop``) from its step context, so the source needs no counter of
-  its own to place TLAST. Inside, pfc_prbs_gen and pfc_prbs_chk share the
+  ``open_drop``) for the step that a beat taken in the current cycle binds
+  to, which is the step issued in the next cycle. It counts the data steps
+  left in the frame so that ``open_last`` is known a cycle ahead, and the
+  source needs no counter of its own to place TLAST. Inside, pfc_prbs_gen and pfc_prbs_chk share the
   leap-ahead network pfc_prbs_step, pfc_crc32 is instantiated once per
   stream with the beat width as its parameter, pfc_bist_lb quantizes the
   loopback beats, and pfc_gng makes the noise. pfc_regs holds the

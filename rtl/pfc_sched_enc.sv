@@ -108,6 +108,10 @@ module pfc_sched_enc #(
   logic beat_last;
   logic ready_next;  // the step after this cycle takes a beat
 
+  // OPEN FRAME
+  logic [pfc_pkg::LEN_W-1:0] data_left;  // data steps left in the frame, current step included
+  logic open_row;  // a beat taken now binds to the first step of the row entry
+
   // OUTPUT BUFFER
   logic out_valid;
   enc_step_t out_step;
@@ -266,10 +270,27 @@ module pfc_sched_enc #(
   assign frame_start = ctx_take && ctx.first;
 
   // OPEN FRAME
-  assign open_valid = ctx_valid && !ctx.tail && !fill_mode && !srst;
-  assign open_first = ctx.first;
-  assign open_last = ctx.last_data;
-  assign open_tag = ctx.tag;
+  // The open frame describes the step that a beat taken in this cycle binds to, which is
+  // issued a cycle later, so the PRBS source can set TLAST and the seed ahead of the bind.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_left <= '0;
+    end else if (row_advance) begin
+      data_left <= row_desc.length;
+    end else if (ctx_take && !ctx.tail) begin
+      data_left <= data_left - 1'b1;
+    end
+  end
+
+  assign open_row   = ctx_take ? ctx.last : !ctx_valid;
+  assign open_valid = ready_next && (!beat_valid || beat_bound) && !srst;
+  assign open_first = open_row || (!ctx_take && ctx.first);
+  assign open_tag   = open_row ? row_desc.tag : ctx.tag;
+  always_comb begin
+    if (open_row) open_last = row_desc.length == pfc_pkg::LEN_W'(1);
+    else if (ctx_take) open_last = data_left == pfc_pkg::LEN_W'(2);
+    else open_last = ctx.last_data;
+  end
   assign open_drop = drop_mode && !srst;
 
   always_comb begin
