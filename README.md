@@ -12,10 +12,10 @@ Parity-Check Convolutional Codes" (Brandon et al.), sections III and IV.
 ```
               +----------+
  info in ---->| pfc_bist |--> pfc_sched --> pfc_enc --> pfc_rmtx --+--> coded out
-              |  PRBS    |    (queues,                            |
-              |  source  |     context)      pfc_tbl (two slots,  | loopback:
-              |          |                   RAM copy per reader) | BPSK + pfc_gng
- LLR in ----->| loopback |<-----------------------------------------+
+              |  PRBS    |    (queues,                             |
+              |  source  |     context)      pfc_tbl (two slots,   | loopback:
+              |          |                   RAM copy per reader)  | BPSK + pfc_gng
+ LLR in ----->| loopback |<----------------------------------------+
               |  mux     |--> pfc_rmrx (split, bind, assemble, issue)
               |          |      --> pfc_dec_core: head, pfc_dctl, pfc_dproc x num_proc
               |  CRC-32  |      --> pfc_dout (FIFO in RAM, counts, records) --> decoded out
