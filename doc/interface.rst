@@ -485,6 +485,17 @@ n/a    n/a                16 UNSAT         unsatisfied checks, all frames
 Counter i is at 0x100 + 4i. Counters wrap at 2^32. A write of any value
 clears a counter.
 
+An event counts in the cycle in which the block finds it, whatever happens
+to its frame later. DEC_SHORT and DEC_LONG count when the step or close
+notice that ends the frame enters the decoder head, UNDERRUN when the step
+after the gap enters it, and OFIFO_OVF when the frame's first dropped step
+reaches the output FIFO write. A frame that a soft reset aborts afterwards
+keeps these counts, although its record shows only ``aborted``. An event
+whose step a soft reset flushes before that cycle is not counted. Beats
+dropped for want of a descriptor or for a full buffer count even when the
+count is made after a soft reset has started, and beats that the LLR buffer
+still holds when a decoder soft reset starts are flushed and count nowhere.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
