@@ -491,10 +491,11 @@ notice that ends the frame enters the decoder head, UNDERRUN when the step
 after the gap enters it, and OFIFO_OVF when the frame's first dropped step
 reaches the output FIFO write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
-whose step a soft reset flushes before that cycle is not counted. Beats
-dropped for want of a descriptor or for a full buffer count even when the
-count is made after a soft reset has started, and beats that the LLR buffer
-still holds when a decoder soft reset starts are flushed and count nowhere.
+whose step a soft reset flushes before that cycle is not counted. Every LLR
+beat that the input has dropped for want of a descriptor or for a full
+buffer counts, also when a decoder soft reset starts right after the drop.
+Beats that the LLR buffer still holds when a decoder soft reset starts are
+flushed and count nowhere.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
