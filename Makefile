@@ -155,5 +155,15 @@ synth-layout:
 mutants:
 	@$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
+# COVERAGE (outside CI)
+# Line and branch coverage of rtl/ over the unit tests and the top-level tests
+# of the listed builds, with dv/coverage/exclusions.txt applied.
+COVER_BUILDS ?= 32,12,128,64 4,2,32,16 1,1,16,8 4,3,64,32
+.PHONY: coverage
+coverage:
+	@$(PYTHON) dv/coverage/run.py --work $(BUILD)/coverage --builds "$(COVER_BUILDS)" --needs $(TOP_NEEDS) \
+	  --unit-seeds "$(UNIT_SEEDS)" --seed $(SEED) --jobs $(JOBS) \
+	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+
 clean:
 	rm -rf $(BUILD)
