@@ -157,13 +157,14 @@ mutants:
 
 # COVERAGE (outside CI)
 # Line and branch coverage of rtl/ over the unit tests and the top-level tests
-# of the listed builds, with dv/coverage/exclusions.txt applied.
+# of the listed builds, with dv/coverage/exclusions.txt applied. COVER_ARGS
+# takes further options of dv/coverage/run.py, e.g. --top-only --add.
 COVER_BUILDS ?= 32,12,128,64 4,2,32,16 1,1,16,8 4,3,64,32
 .PHONY: coverage
 coverage:
 	@$(PYTHON) dv/coverage/run.py --work $(BUILD)/coverage --builds "$(COVER_BUILDS)" --needs $(TOP_NEEDS) \
 	  --unit-seeds "$(UNIT_SEEDS)" --seed $(SEED) --jobs $(JOBS) \
-	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2" $(COVER_ARGS)
 
 clean:
 	rm -rf $(BUILD)
