@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+import zlib
 from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -129,11 +130,13 @@ def top_part(args, work, flags, results):
     tests = [f"sv_{r[0]}" for r in read_list(ROOT / "dv/tests/top_tests.txt") if r[1] in builds]
     tests += [r[0] for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[1] in builds and r[3] in needs]
     top = work / "top"
-    for old in top.glob("cfg_*/*/coverage.dat"):
-        old.unlink()
+    for name in tests:
+        for old in top.glob(f"cfg_*/{name}/coverage.dat"):
+            old.unlink()
     cmd = [sys.executable, "dv/scripts/run_top.py", "--build", str(top.relative_to(ROOT)),
            "--needs", args.needs, "--seed", args.seed, "--jobs", str(args.jobs), "--build-parallel", "1",
-           "--verilator-flags", " ".join(flags), "--run-flags", args.run_flags, "--only", *tests]
+           "--verilator-flags", " ".join(flags), "--run-flags", args.run_flags,
+           *(["--reuse"] if args.reuse else []), "--only", *tests]
     listing = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (work / "top.log").write_text(listing.stdout + listing.stderr)
     status = {}
@@ -166,30 +169,52 @@ def read_exclusions(path):
     return rules
 
 
-def assertion_start(path):
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.strip() == "// ASSERTIONS":
-            return number
-    return None
+def excluded_lines(path, where):
+    """Line numbers of one file that a selector names: ASSERTIONS, function:NAME, class:NAME or
+    lines:FIRST-LAST:CRC, where CRC is the CRC-32 of the stripped lines joined by newlines."""
+    lines = path.read_text().splitlines()
+    if where == "ASSERTIONS":
+        start = next((i for i, line in enumerate(lines, 1) if line.strip() == "// ASSERTIONS"), None)
+        return set(range(start, len(lines) + 1)) if start else set()
+    kind, _, name = where.partition(":")
+    if kind == "lines":
+        span, _, checksum = name.partition(":")
+        first, _, last = span.partition("-")
+        chosen = range(int(first), int(last or first) + 1)
+        text = "\n".join(lines[i - 1].strip() for i in chosen if i <= len(lines))
+        if f"{zlib.crc32(text.encode()):08x}" != checksum:
+            sys.exit(f"coverage: {path.relative_to(ROOT)} {where} no longer matches its text, review the exclusion")
+        return set(chosen)
+    if kind not in ("function", "class"):
+        sys.exit(f"coverage: unknown exclusion selector {where}")
+    opening = re.compile(rf"^\s*(virtual\s+)?{kind}\b.*\b{re.escape(name)}\b")
+    for first, line in enumerate(lines, 1):
+        if opening.match(line):
+            last = next(i for i, text in enumerate(lines[first:], first + 1) if text.strip().startswith(f"end{kind}"))
+            return set(range(first, last + 1))
+    return set()
 
 
-def excluded(point_file, point_line, rules, starts):
-    for pattern, where, _ in rules:
-        if not fnmatch.fnmatch(point_file, pattern):
-            continue
-        if where == "ASSERTIONS":
-            if starts.get(point_file) and point_line >= starts[point_file]:
-                return True
-        else:
-            first, _, last = where.partition("-")
-            if int(first) <= point_line <= int(last or first):
-                return True
-    return False
+def exclusion_map(rules, files):
+    """Excluded lines per file, and the rules that matched nothing."""
+    lines = defaultdict(set)
+    unused = []
+    for pattern, where, reason in rules:
+        found = False
+        for name in files:
+            if fnmatch.fnmatch(name, pattern):
+                chosen = excluded_lines(ROOT / name, where)
+                lines[name] |= chosen
+                found |= bool(chosen)
+        if not found:
+            unused.append(f"{pattern} {where}")
+    return lines, unused
 
 
 # REPORT
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial|function|task)\b", re.M)
 
 
 def parse_points(path):
@@ -236,23 +261,25 @@ def report(args, work):
 
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv"))
     rules = read_exclusions(ROOT / "dv/coverage/exclusions.txt")
-    starts = {name: assertion_start(ROOT / name) for name in rtl}
+    excluded, unused = exclusion_map(rules, rtl)
 
     kept = work / "filtered.dat"
-    dropped = 0
+    dropped = set()
     with open(merged) as source, open(kept, "w") as sink:
         for line in source:
             match = POINT.match(line.rstrip("\n"))
             if match:
                 fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-                if fields.get("f") not in rtl or excluded(fields["f"], int(fields["l"]), rules, starts):
-                    dropped += fields.get("f") in rtl
+                if fields.get("f") not in rtl or int(fields["l"]) in excluded[fields["f"]]:
+                    if fields.get("f") in rtl:
+                        dropped.add((fields["f"], fields["l"], fields.get("n"), fields["t"], fields.get("o")))
                     continue
             sink.write(line)
 
     annotate = work / "annotate"
     shutil.rmtree(annotate, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1", str(kept)],
+    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1", "--annotate-points",
+                    str(kept)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
     points = parse_points(kept)
@@ -272,7 +299,8 @@ def report(args, work):
             totals[kind][0] += table[name][kind][0]
             totals[kind][1] += table[name][kind][1]
         if line[1] + branch[1] == 0:
-            rows.append(f"{Path(name).name:28} no coverage points")
+            procedural = PROCEDURAL.search((ROOT / name).read_text())
+            rows.append(f"{Path(name).name:28} no coverage points" + ("" if procedural else " (no procedural code)"))
             continue
         flag = pct(*line) < TARGET or pct(*branch) < TARGET
         rows.append(f"{Path(name).name:28} {line[0]:5}/{line[1]:<5} {pct(*line):5.1f}%   "
@@ -285,7 +313,8 @@ def report(args, work):
         f"top-level builds: {builds}",
         f"runs merged: {len(datas)}, failed runs left out: {len(failed)}, known issues left out: "
         f"{len(known)}, passing runs without data: {len(missing)}",
-        f"points excluded by dv/coverage/exclusions.txt: {dropped}",
+        f"points excluded by dv/coverage/exclusions.txt: {len(dropped)}",
+        *(f"exclusion that matches no line: {rule}" for rule in unused),
         f"simulation time {sum(r[3] for r in runs):.0f} s over {len(runs)} runs",
         f"annotated sources: {annotate.relative_to(ROOT)}",
     ]
@@ -295,7 +324,7 @@ def report(args, work):
     (work / "report.txt").write_text(text)
     print(text, end="")
 
-    ok = not failed and not missing and line_pct >= TARGET and branch_pct >= TARGET
+    ok = not failed and not missing and not unused and line_pct >= TARGET and branch_pct >= TARGET
     print(f"coverage: {'PASS' if ok else 'FAIL'} (blocks {line_pct:.1f}%, branches {branch_pct:.1f}%, "
           f"target {TARGET:.0f}% each)")
     return ok
@@ -317,6 +346,7 @@ def main():
     parser.add_argument("--top-only", action="store_true")
     parser.add_argument("--report-only", action="store_true", help="report on the data of the last runs")
     parser.add_argument("--add", action="store_true", help="keep the earlier runs of tests not run again")
+    parser.add_argument("--reuse", action="store_true", help="run the top-level tests on the existing builds")
     args = parser.parse_args()
 
     work = ROOT / args.work
