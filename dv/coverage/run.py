@@ -84,10 +84,13 @@ def run_gng_script(work, timeout=1800):
                        f'"+verilator+coverage+file+{out / "data"}/coverage_$$.dat"\n')
     wrapper.chmod(0o755)
     start = time.time()
-    with open(out / "run.log", "w") as log:
-        rc = subprocess.run([sys.executable, "dv/tests/test_gng.py", "--sim", str(wrapper), "--work",
-                             str(out / "work")], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                            timeout=timeout).returncode
+    try:
+        with open(out / "run.log", "w") as log:
+            rc = subprocess.run([sys.executable, "dv/tests/test_gng.py", "--sim", str(wrapper), "--work",
+                                 str(out / "work")], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return False, time.time() - start, []
     return rc == 0, time.time() - start, sorted((out / "data").glob("coverage_*.dat"))
 
 
