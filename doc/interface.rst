@@ -582,13 +582,15 @@ Step slots
 Every received step has a slot, and it enters the decoder head in cycle
 s(k) + D_RX - P, where P = 1 is the packing allowance. Steps are counted in
 order over all frames. Let a(k) be the cycle in which the beat holding the
-last LLR of step k is taken.
+last LLR of step k is taken. The place of the step in the stream is
+p(k) = a(k) - 1 when that LLR is in half 0 of its beat, and p(k) = a(k)
+when it is in half 1.
 
 A run starts at every step whose steps-since-start count is 0, which is the
 first step of a chain and the first received step after a break (see
 ``erase``). The nominal slot n(k) and the slot s(k) of step k are::
 
-    n(k) = max(a(k) + P, n(k-1) + 1)    if step k starts a run
+    n(k) = max(p(k) + P, n(k-1) + 1)    if step k starts a run
     n(k) = n(k-1) + 1                   otherwise
     s(k) = max(a(k), n(k), s(k-1) + 1)
 
@@ -598,18 +600,24 @@ complete step or to a close notice (see below). Before the first step after
 a reset there is no previous slot and the terms with k-1 drop out.
 
 Packing shifts the beat that completes a step by up to one cycle against
-the step's place in the stream. With the allowance, a stream that is packed
-continuously at line rate gets s(k) = n(k) for every step, so it has no gap
-and no wait, also across chain boundaries. Steps of one run whose slots are
-not consecutive leave a gap, which UNDERRUN counts once per gap. Underrun
-counts a gap only between consecutive received steps of one run, not across
-a lost, short or broken part of a chain. A gap is counted when the step
-after it enters the head, so a soft reset that flushes that step first
-leaves it uncounted.
+the step's place in the stream. A beat is sent when its half 1 is filled,
+or one cycle after its half 0 when it is flushed as a partial beat, so a
+step that ends in half 0 was placed one cycle before its beat. A stream
+packed at line rate, with or without idle cycles between chains, therefore
+gets s(k) = n(k) = p(k) + P for every step unless the spacing of
+descriptor takes below holds a first step back. It has no gap and no wait,
+and a continuously packed stream has no idle slot across chain boundaries.
+
+Steps of one run whose slots are not consecutive leave a gap, which
+UNDERRUN counts once per gap. Underrun counts a gap only between
+consecutive received steps of one run, not across a lost, short or broken
+part of a chain. A gap is counted when the step after it enters the head,
+so a soft reset that flushes that step first leaves it uncounted.
 
 The wait field of the step starts at s(k) - n(k). Decoded out measures the
-delay of step k from cycle n(k) - P, which stands for its LLR beat, so a
-step with no wait enters the head D_RX cycles after that cycle.
+delay of step k from cycle n(k) - P, which is its place p(k) in a stream
+packed at line rate, so a step with no wait enters the head D_RX cycles
+after that cycle.
 
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose

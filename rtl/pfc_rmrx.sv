@@ -673,6 +673,7 @@ module pfc_rmrx #(
       .cycle            (cycle_q),
       .in_run_start     (run_start),
       .in_arrival       (step_arrival),
+      .in_half0         (need_v ? g1.beat_first : g0.beat_first),
       .in_due           (step_due),
       .in_step          (make_step),
       .in_close         (make_close || (make_step && close_prev)),

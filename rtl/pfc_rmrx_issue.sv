@@ -18,6 +18,7 @@ module pfc_rmrx_issue #(
     input logic in_close,
     input logic in_run_start,  // the step's steps-since-start count is 0
     input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
+    input logic in_half0,  // that LLR is in half 0 of its beat
     output logic in_due,  // the step may take this slot
     input issue_t in_issue,
     input logic drop_beat,
@@ -45,22 +46,26 @@ module pfc_rmrx_issue #(
   localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
 
   // SLOT RULE
-  // A run start takes the slot after the one its LLRs complete in, so a
-  // continuously packed stream never runs ahead of its own slots. The wait
-  // is counted from the nominal slot, which a run takes over from the step
-  // before it unless its own LLRs come later.
+  // A run start takes the slot after its place in the stream, which is one
+  // cycle before its beat when the step ends in half 0, because packing held
+  // that beat back. The wait is counted from the nominal slot, which a run
+  // takes over from the step before it unless its own place comes later.
   localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
   localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
 
   logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
+  logic [TIME_W-1:0] run_need;  // least slot age of a run start
+  logic [TIME_W-1:0] run_wait;  // slot minus p + P
   logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
   logic [TIME_W-1:0] lag_wait;
   logic [TIME_W-1:0] step_wait;
 
   assign slot_age = cycle - in_arrival - DECIDE_DELAY;
-  assign in_due = !in_run_start || (slot_age >= PACK);
+  assign run_need = PACK - TIME_W'(in_half0);
+  assign run_wait = slot_age - run_need;
+  assign in_due = !in_run_start || (slot_age >= run_need);
   assign lag_wait = nominal_lag_q - 1'b1;
-  assign step_wait = (in_run_start && (slot_age - PACK < lag_wait)) ? slot_age - PACK : lag_wait;
+  assign step_wait = (in_run_start && (run_wait < lag_wait)) ? run_wait : lag_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -707,7 +707,8 @@ module tb_pfc_rmrx;
             // A run starts at a step whose steps-since-start count is 0.
             run_start = broken || (since == 0);
             if (run_start) begin
-              nominal = cycle + PACK;
+              // A step that ends in half 0 was placed a cycle before its beat.
+              nominal = cycle - ((k == 0) ? 1 : 0) + PACK;
               if (nominal_valid && nominal_last + 1 > nominal) nominal = nominal_last + 1;
             end else begin
               nominal = nominal_last + 1;
