@@ -34,6 +34,8 @@ rtl/pfc_rmrx.sv
 rtl/pfc_tbl_host.sv
 rtl/pfc_tbl_copy.sv
 rtl/pfc_tbl.sv
+rtl/pfc_regs_axi.sv
+rtl/pfc_regs_bist.sv
 rtl/pfc_regs.sv
 rtl/pfc_gng_urng.sv
 rtl/pfc_gng_icdf.sv

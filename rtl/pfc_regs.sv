@@ -7,8 +7,7 @@ module pfc_regs #(
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
-    // The AXI ready outputs are gated by rst_n so that nothing is taken in
-    // reset, and the assertions use it in disable iff.
+    // Lint counts the disable iff of the assertions as a synchronous use.
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
@@ -137,25 +136,6 @@ module pfc_regs #(
   localparam logic [15:0] ADDR_TBL_DATA = 16'h304;
   localparam logic [15:0] ADDR_TBL_COMMIT = 16'h308;
   localparam logic [15:0] ADDR_TBL_STATUS = 16'h30C;
-  localparam logic [15:0] ADDR_BIST_CTRL = 16'h400;
-  localparam logic [15:0] ADDR_BIST_PRBS_SEED = 16'h404;
-  localparam logic [15:0] ADDR_BIST_MARKER = 16'h408;
-  localparam logic [15:0] ADDR_BIST_GNG_SEED = 16'h40C;
-  localparam logic [15:0] ADDR_BIST_LB_K = 16'h410;
-  localparam logic [15:0] ADDR_BIST_LB_KSIGMA = 16'h414;
-  localparam logic [15:0] ADDR_BIST_CLEAR = 16'h418;
-  localparam logic [15:0] ADDR_BIST_STATUS = 16'h41C;
-  localparam logic [15:0] ADDR_BIST_CHK_BITS_LO = 16'h420;
-  localparam logic [15:0] ADDR_BIST_CHK_BITS_HI = 16'h424;
-  localparam logic [15:0] ADDR_BIST_CHK_ERRS_LO = 16'h428;
-  localparam logic [15:0] ADDR_BIST_CHK_ERRS_HI = 16'h42C;
-  localparam logic [15:0] ADDR_BIST_CHK_FRAMES_LO = 16'h430;
-  localparam logic [15:0] ADDR_BIST_CHK_FRAMES_HI = 16'h434;
-  localparam logic [15:0] ADDR_BIST_LB_IGNORED = 16'h438;
-  localparam logic [15:0] ADDR_BIST_CRC_INFO = 16'h440;
-  localparam logic [15:0] ADDR_BIST_CRC_CODED = 16'h444;
-  localparam logic [15:0] ADDR_BIST_CRC_LLR = 16'h448;
-  localparam logic [15:0] ADDR_BIST_CRC_DEC = 16'h44C;
 
   localparam logic [31:0] ID_VALUE = 32'h5046_4543;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -174,144 +154,50 @@ module pfc_regs #(
   localparam int unsigned CNT_INDEX_W = $clog2(NUM_CNT);
   localparam int unsigned ACTIVE_RESET = CFG.num_proc;
   localparam int unsigned OFFSET_RESET = 1;
-  localparam logic [9:0] BIST_CTRL_RESET = 10'h300;
-  localparam logic [30:0] BIST_PRBS_SEED_RESET = 31'h1;
-  localparam logic [31:0] BIST_GNG_SEED_RESET = 32'h1;
-  localparam logic [7:0] BIST_LB_K_RESET = 8'h40;
 
-  typedef logic [15:0] axi_addr_t;
-
-  typedef struct packed {
-    logic [3:0]  strb;
-    logic [31:0] data;
-  } axi_wbeat_t;
-
-  typedef struct packed {
-    logic [1:0]  resp;
-    logic [31:0] data;
-  } axi_rbeat_t;
-
-  // CHANNEL BUFFERS
-  // Two entries per channel keep every ready a flop output and still take
-  // one transfer per cycle.
-  axi_addr_t aw_addr;
-  axi_wbeat_t w_beat;
-  axi_addr_t ar_addr;
-  axi_rbeat_t r_beat;
-  logic aw_in_ready;
-  logic w_in_ready;
-  logic ar_in_ready;
-  logic aw_valid;
-  logic w_valid;
-  logic ar_valid;
-  logic b_in_ready;
-  logic r_in_ready;
+  // AXI4-LITE CHANNELS
+  logic [15:0] write_addr;
+  logic [3:0] write_strb;
+  logic [31:0] write_data;
   logic write_exec;
-  logic read_exec;
   logic [1:0] write_resp;
-  axi_rbeat_t read_beat;
+  logic [15:0] read_addr;
+  logic read_exec;
+  logic [1:0] read_resp;
+  logic [31:0] read_data;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // The channel levels are not needed.
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(axi_addr_t)
-  ) u_aw_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (s_axil_awvalid),
-      .in_ready (aw_in_ready),
-      .in_data  (s_axil_awaddr),
-      .out_valid(aw_valid),
-      .out_ready(write_exec),
-      .out_data (aw_addr),
-      .level    ()
+  pfc_regs_axi u_axi (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .write_exec    (write_exec),
+      .write_addr    (write_addr),
+      .write_strb    (write_strb),
+      .write_data    (write_data),
+      .write_resp    (write_resp),
+      .read_exec     (read_exec),
+      .read_addr     (read_addr),
+      .read_resp     (read_resp),
+      .read_data     (read_data)
   );
-
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(axi_wbeat_t)
-  ) u_w_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (s_axil_wvalid),
-      .in_ready (w_in_ready),
-      .in_data  ({s_axil_wstrb, s_axil_wdata}),
-      .out_valid(w_valid),
-      .out_ready(write_exec),
-      .out_data (w_beat),
-      .level    ()
-  );
-
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(logic [1:0])
-  ) u_b_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (write_exec),
-      .in_ready (b_in_ready),
-      .in_data  (write_resp),
-      .out_valid(s_axil_bvalid),
-      .out_ready(s_axil_bready),
-      .out_data (s_axil_bresp),
-      .level    ()
-  );
-
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(axi_addr_t)
-  ) u_ar_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (s_axil_arvalid),
-      .in_ready (ar_in_ready),
-      .in_data  (s_axil_araddr),
-      .out_valid(ar_valid),
-      .out_ready(read_exec),
-      .out_data (ar_addr),
-      .level    ()
-  );
-
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(axi_rbeat_t)
-  ) u_r_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (read_exec),
-      .in_ready (r_in_ready),
-      .in_data  (read_beat),
-      .out_valid(s_axil_rvalid),
-      .out_ready(s_axil_rready),
-      .out_data (r_beat),
-      .level    ()
-  );
-
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign s_axil_awready = aw_in_ready && rst_n;
-  assign s_axil_wready = w_in_ready && rst_n;
-  assign s_axil_arready = ar_in_ready && rst_n;
-  assign s_axil_rdata = r_beat.data;
-  assign s_axil_rresp = r_beat.resp;
-
-  assign write_exec = aw_valid && w_valid && b_in_ready;
-  assign read_exec = ar_valid && r_in_ready;
 
   // REGISTERS
-  logic [9:0] bist_ctrl_q;
-  logic [30:0] bist_prbs_seed_q;
-  logic [15:0] bist_marker_q;
-  logic [31:0] bist_gng_seed_q;
-  logic [7:0] bist_lb_k_q;
-  logic [15:0] bist_lb_ksigma_q;
-  logic bist_gng_load_q;
   logic [1:0] ctrl_q;
   logic [PROC_W-1:0] active_q;
   logic [OFS_W-1:0] offset_q;
@@ -327,8 +213,6 @@ module pfc_regs #(
   logic [15:0] tbl_index_step;
 
   // WRITE DECODE
-  axi_addr_t write_addr;
-  logic [31:0] write_data;
   logic strb_ok;
   logic counter_hit;
   logic [CNT_INDEX_W-1:0] counter_index;
@@ -349,17 +233,12 @@ module pfc_regs #(
   logic dec_cfg_ok;
   logic [7:0] new_active;
   logic bist_cfg_ok;
-  logic write_bist_ctrl;
-  logic write_bist_prbs_seed;
-  logic write_bist_marker;
-  logic write_bist_gng_seed;
-  logic write_bist_lb_k;
-  logic write_bist_lb_ksigma;
-  logic write_bist_clear;
+  logic bist_write_hit;
+  logic [1:0] bist_write_resp;
+  logic bist_read_hit;
+  logic [31:0] bist_read_data;
 
-  assign write_addr = aw_addr;
-  assign write_data = w_beat.data;
-  assign strb_ok = w_beat.strb == 4'hF;
+  assign strb_ok = write_strb == 4'hF;
 
   assign counter_hit = write_addr >= ADDR_COUNTERS &&
                        write_addr < ADDR_COUNTERS + 16'(4 * NUM_CNT) &&
@@ -391,13 +270,6 @@ module pfc_regs #(
     write_tbl_data = 1'b0;
     write_tbl_commit = 1'b0;
     counter_clear = '0;
-    write_bist_ctrl = 1'b0;
-    write_bist_prbs_seed = 1'b0;
-    write_bist_marker = 1'b0;
-    write_bist_gng_seed = 1'b0;
-    write_bist_lb_k = 1'b0;
-    write_bist_lb_ksigma = 1'b0;
-    write_bist_clear = 1'b0;
     desc_push_valid = 1'b0;
     push_refused = 1'b0;
     cmpl_pop_valid = 1'b0;
@@ -449,38 +321,12 @@ module pfc_regs #(
           write_tbl_commit = 1'b1;
           write_resp = tbl_error ? RESP_SLVERR : RESP_OKAY;
         end
-        ADDR_BIST_CTRL: begin
-          write_bist_ctrl = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_PRBS_SEED: begin
-          write_bist_prbs_seed = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_MARKER: begin
-          write_bist_marker = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_GNG_SEED: begin
-          write_bist_gng_seed = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_LB_K: begin
-          write_bist_lb_k = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_LB_KSIGMA: begin
-          write_bist_lb_ksigma = bist_cfg_ok;
-          write_resp = bist_cfg_ok ? RESP_OKAY : RESP_SLVERR;
-        end
-        ADDR_BIST_CLEAR: begin
-          write_bist_clear = 1'b1;
-          write_resp = RESP_OKAY;
-        end
         default: begin
           if (counter_hit) begin
             counter_clear[counter_index] = 1'b1;
             write_resp = RESP_OKAY;
+          end else if (bist_write_hit) begin
+            write_resp = bist_write_resp;
           end
         end
       endcase
@@ -515,122 +361,93 @@ module pfc_regs #(
   logic [CNT_INDEX_W-1:0] read_counter_index;
   logic read_tbl_data;
 
-  assign read_counter_hit = ar_addr >= ADDR_COUNTERS &&
-                            ar_addr < ADDR_COUNTERS + 16'(4 * NUM_CNT) &&
-                            ar_addr[1:0] == 2'b00;
-  assign read_counter_index = CNT_INDEX_W'(ar_addr[15:2] - ADDR_COUNTERS[15:2]);
-  assign read_tbl_data = read_exec && ar_addr == ADDR_TBL_DATA;
+  assign read_counter_hit = read_addr >= ADDR_COUNTERS &&
+                            read_addr < ADDR_COUNTERS + 16'(4 * NUM_CNT) &&
+                            read_addr[1:0] == 2'b00;
+  assign read_counter_index = CNT_INDEX_W'(read_addr[15:2] - ADDR_COUNTERS[15:2]);
+  assign read_tbl_data = read_exec && read_addr == ADDR_TBL_DATA;
 
 
   always_comb begin
-    read_beat.resp = RESP_OKAY;
-    read_beat.data = '0;
-    unique case (ar_addr)
-      ADDR_ID: read_beat.data = ID_VALUE;
-      ADDR_VERSION: read_beat.data = VERSION_VALUE;
-      ADDR_BUILD0: read_beat.data = BUILD0_VALUE;
-      ADDR_BUILD1: read_beat.data = BUILD1_VALUE;
-      ADDR_CTRL: read_beat.data = 32'(ctrl_q);
-      ADDR_DEC_CFG: read_beat.data = {19'b0, offset_q, 8'(active_q)};
-      ADDR_IRQ_STATUS: read_beat.data = 32'(irq_status_q);
-      ADDR_IRQ_ENABLE: read_beat.data = 32'(irq_enable_q);
-      ADDR_LAT_DEC: read_beat.data = LAT_DEC_VALUE;
-      ADDR_LAT_DEC_PORT: read_beat.data = LAT_DEC_PORT_VALUE;
-      ADDR_LAT_ENC: read_beat.data = LAT_ENC_VALUE;
-      ADDR_ENC_DESC_LEN: read_beat.data = 32'(desc_len_q[0]);
-      ADDR_ENC_Q_STATUS: read_beat.data = {15'b0, enc_cmpl_ready, enc_cmpl_free, enc_desc_level};
+    read_resp = RESP_OKAY;
+    read_data = '0;
+    unique case (read_addr)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_VERSION: read_data = VERSION_VALUE;
+      ADDR_BUILD0: read_data = BUILD0_VALUE;
+      ADDR_BUILD1: read_data = BUILD1_VALUE;
+      ADDR_CTRL: read_data = 32'(ctrl_q);
+      ADDR_DEC_CFG: read_data = {19'b0, offset_q, 8'(active_q)};
+      ADDR_IRQ_STATUS: read_data = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_q);
+      ADDR_LAT_DEC: read_data = LAT_DEC_VALUE;
+      ADDR_LAT_DEC_PORT: read_data = LAT_DEC_PORT_VALUE;
+      ADDR_LAT_ENC: read_data = LAT_ENC_VALUE;
+      ADDR_ENC_DESC_LEN: read_data = 32'(desc_len_q[0]);
+      ADDR_ENC_Q_STATUS: read_data = {15'b0, enc_cmpl_ready, enc_cmpl_free, enc_desc_level};
       ADDR_ENC_CMPL_W0:
-      read_beat.data = enc_cmpl_ready ? {enc_cmpl_head.tag, 4'b0, enc_cmpl_head.status} : '0;
-      ADDR_ENC_CMPL_W1: read_beat.data = enc_cmpl_ready ? enc_cmpl_head.steps : '0;
-      ADDR_DEC_DESC_LEN: read_beat.data = 32'(desc_len_q[1]);
-      ADDR_DEC_Q_STATUS: read_beat.data = {15'b0, dec_cmpl_ready, dec_cmpl_free, dec_desc_level};
+      read_data = enc_cmpl_ready ? {enc_cmpl_head.tag, 4'b0, enc_cmpl_head.status} : '0;
+      ADDR_ENC_CMPL_W1: read_data = enc_cmpl_ready ? enc_cmpl_head.steps : '0;
+      ADDR_DEC_DESC_LEN: read_data = 32'(desc_len_q[1]);
+      ADDR_DEC_Q_STATUS: read_data = {15'b0, dec_cmpl_ready, dec_cmpl_free, dec_desc_level};
       ADDR_DEC_CMPL_W0:
-      read_beat.data = dec_cmpl_ready ? {dec_cmpl_head.tag, 4'b0, dec_cmpl_head.status} : '0;
-      ADDR_DEC_CMPL_W1: read_beat.data = dec_cmpl_ready ? dec_cmpl_head.steps : '0;
-      ADDR_DEC_CMPL_W2: read_beat.data = dec_cmpl_ready ? dec_cmpl_head.corrected : '0;
-      ADDR_DEC_CMPL_W3: read_beat.data = dec_cmpl_ready ? dec_cmpl_head.unsat : '0;
-      ADDR_TBL_ADDR: read_beat.data = {15'b0, tbl_slot_q, tbl_index_q};
-      ADDR_TBL_DATA: read_beat.data = tbl_rd_data;
+      read_data = dec_cmpl_ready ? {dec_cmpl_head.tag, 4'b0, dec_cmpl_head.status} : '0;
+      ADDR_DEC_CMPL_W1: read_data = dec_cmpl_ready ? dec_cmpl_head.steps : '0;
+      ADDR_DEC_CMPL_W2: read_data = dec_cmpl_ready ? dec_cmpl_head.corrected : '0;
+      ADDR_DEC_CMPL_W3: read_data = dec_cmpl_ready ? dec_cmpl_head.unsat : '0;
+      ADDR_TBL_ADDR: read_data = {15'b0, tbl_slot_q, tbl_index_q};
+      ADDR_TBL_DATA: read_data = tbl_rd_data;
       ADDR_TBL_STATUS:
-      read_beat.data = {
-        8'b0, slot_generation[1], slot_generation[0], 4'b0, slot_locked, slot_valid
-      };
-      ADDR_BIST_CTRL: read_beat.data = 32'(bist_ctrl_q);
-      ADDR_BIST_PRBS_SEED: read_beat.data = 32'(bist_prbs_seed_q);
-      ADDR_BIST_MARKER: read_beat.data = 32'(bist_marker_q);
-      ADDR_BIST_GNG_SEED: read_beat.data = bist_gng_seed_q;
-      ADDR_BIST_LB_K: read_beat.data = 32'(bist_lb_k_q);
-      ADDR_BIST_LB_KSIGMA: read_beat.data = 32'(bist_lb_ksigma_q);
-      ADDR_BIST_STATUS: read_beat.data = {30'b0, bist_noise_ready, bist_chk_in_frame};
-      ADDR_BIST_CHK_BITS_LO: read_beat.data = bist_snap_bits[31:0];
-      ADDR_BIST_CHK_BITS_HI: read_beat.data = 32'(bist_snap_bits[47:32]);
-      ADDR_BIST_CHK_ERRS_LO: read_beat.data = bist_snap_errors[31:0];
-      ADDR_BIST_CHK_ERRS_HI: read_beat.data = 32'(bist_snap_errors[47:32]);
-      ADDR_BIST_CHK_FRAMES_LO: read_beat.data = bist_snap_frames[31:0];
-      ADDR_BIST_CHK_FRAMES_HI: read_beat.data = 32'(bist_snap_frames[47:32]);
-      ADDR_BIST_LB_IGNORED: read_beat.data = bist_snap_ignored;
-      ADDR_BIST_CRC_INFO: read_beat.data = bist_snap_crc[0];
-      ADDR_BIST_CRC_CODED: read_beat.data = bist_snap_crc[1];
-      ADDR_BIST_CRC_LLR: read_beat.data = bist_snap_crc[2];
-      ADDR_BIST_CRC_DEC: read_beat.data = bist_snap_crc[3];
+      read_data = {8'b0, slot_generation[1], slot_generation[0], 4'b0, slot_locked, slot_valid};
       default: begin
         if (read_counter_hit) begin
-          read_beat.data = counter_q[read_counter_index];
+          read_data = counter_q[read_counter_index];
+        end else if (bist_read_hit) begin
+          read_data = bist_read_data;
         end else begin
-          read_beat.resp = RESP_SLVERR;
+          read_resp = RESP_SLVERR;
         end
       end
     endcase
   end
 
   // TEST-PATH REGISTERS
-  // The noise generator reloads one cycle after the write, once the new seed is in place.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bist_ctrl_q <= BIST_CTRL_RESET;
-      bist_prbs_seed_q <= BIST_PRBS_SEED_RESET;
-      bist_marker_q <= '0;
-      bist_gng_seed_q <= BIST_GNG_SEED_RESET;
-      bist_lb_k_q <= BIST_LB_K_RESET;
-      bist_lb_ksigma_q <= '0;
-      bist_gng_load_q <= 1'b0;
-    end else begin
-      if (write_bist_ctrl) begin
-        bist_ctrl_q <= {write_data[9:8], 3'b0, write_data[4:0]};
-      end
-      if (write_bist_prbs_seed) begin
-        bist_prbs_seed_q <= write_data[30:0];
-      end
-      if (write_bist_marker) begin
-        bist_marker_q <= write_data[15:0];
-      end
-      if (write_bist_gng_seed) begin
-        bist_gng_seed_q <= write_data;
-      end
-      if (write_bist_lb_k) begin
-        bist_lb_k_q <= write_data[7:0];
-      end
-      if (write_bist_lb_ksigma) begin
-        bist_lb_ksigma_q <= write_data[15:0];
-      end
-      bist_gng_load_q <= write_bist_ctrl || write_bist_gng_seed;
-    end
-  end
 
-  assign bist_prbs_en = bist_ctrl_q[0];
-  assign bist_chk_en = bist_ctrl_q[1];
-  assign bist_crc_en = bist_ctrl_q[2];
-  assign bist_lb_en = bist_ctrl_q[3];
-  assign bist_noise_en = bist_ctrl_q[4];
-  assign bist_prbs_sel = bist_ctrl_q[9:8];
-  assign bist_prbs_seed = bist_prbs_seed_q;
-  assign bist_marker_period = bist_marker_q;
-  assign bist_gng_seed = bist_gng_seed_q;
-  assign bist_gng_load = bist_gng_load_q;
-  assign bist_lb_k = bist_lb_k_q;
-  assign bist_lb_ksigma = bist_lb_ksigma_q;
-  assign bist_clear = write_bist_clear;
-  assign bist_snapshot = read_exec && ar_addr == ADDR_BIST_STATUS;
+  pfc_regs_bist u_bist (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_exec        (write_exec && strb_ok),
+      .write_addr        (write_addr),
+      .write_data        (write_data),
+      .cfg_ok            (bist_cfg_ok),
+      .write_hit         (bist_write_hit),
+      .write_resp        (bist_write_resp),
+      .read_exec         (read_exec),
+      .read_addr         (read_addr),
+      .read_hit          (bist_read_hit),
+      .read_data         (bist_read_data),
+      .bist_prbs_en      (bist_prbs_en),
+      .bist_chk_en       (bist_chk_en),
+      .bist_crc_en       (bist_crc_en),
+      .bist_lb_en        (bist_lb_en),
+      .bist_noise_en     (bist_noise_en),
+      .bist_prbs_sel     (bist_prbs_sel),
+      .bist_prbs_seed    (bist_prbs_seed),
+      .bist_marker_period(bist_marker_period),
+      .bist_gng_seed     (bist_gng_seed),
+      .bist_gng_load     (bist_gng_load),
+      .bist_lb_k         (bist_lb_k),
+      .bist_lb_ksigma    (bist_lb_ksigma),
+      .bist_clear        (bist_clear),
+      .bist_snapshot     (bist_snapshot),
+      .bist_chk_in_frame (bist_chk_in_frame),
+      .bist_noise_ready  (bist_noise_ready),
+      .bist_snap_bits    (bist_snap_bits),
+      .bist_snap_errors  (bist_snap_errors),
+      .bist_snap_frames  (bist_snap_frames),
+      .bist_snap_ignored (bist_snap_ignored),
+      .bist_snap_crc     (bist_snap_crc)
+  );
 
   // CONTROL REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -736,20 +553,6 @@ module pfc_regs #(
   assign irq = irq_q;
 
   // ASSERTIONS
-  a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ))
-  else $error("pfc_regs: B changed before it was taken");
-
-  a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      r_beat
-  ))
-  else $error("pfc_regs: R changed before it was taken");
-
   a_push_answered :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push_valid |-> !$isunknown(
       desc_push_ok

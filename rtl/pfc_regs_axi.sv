@@ -1,0 +1,177 @@
+// AXI4-Lite channel buffers in front of the register file.
+module pfc_regs_axi (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The ready outputs are gated by rst_n so that nothing is taken in
+    // reset, and the assertions use it in disable iff.
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // AXI4-Lite slave
+    input  logic [15:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+
+    // Register accesses, one write and one read per cycle
+    output logic        write_exec,
+    output logic [15:0] write_addr,
+    output logic [ 3:0] write_strb,
+    output logic [31:0] write_data,
+    input  logic [ 1:0] write_resp,
+    output logic        read_exec,
+    output logic [15:0] read_addr,
+    input  logic [ 1:0] read_resp,
+    input  logic [31:0] read_data
+);
+
+  typedef logic [15:0] axi_addr_t;
+
+  typedef struct packed {
+    logic [3:0]  strb;
+    logic [31:0] data;
+  } axi_wbeat_t;
+
+  typedef struct packed {
+    logic [1:0]  resp;
+    logic [31:0] data;
+  } axi_rbeat_t;
+
+  // CHANNEL BUFFERS
+  // Two entries per channel keep every ready a flop output and still take
+  // one transfer per cycle.
+  axi_wbeat_t w_beat;
+  axi_rbeat_t r_beat;
+  logic aw_in_ready;
+  logic w_in_ready;
+  logic ar_in_ready;
+  logic aw_valid;
+  logic w_valid;
+  logic ar_valid;
+  logic b_in_ready;
+  logic r_in_ready;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The channel levels are not needed.
+  pfc_fifo #(
+      .DEPTH (2),
+      .data_t(axi_addr_t)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (s_axil_awvalid),
+      .in_ready (aw_in_ready),
+      .in_data  (s_axil_awaddr),
+      .out_valid(aw_valid),
+      .out_ready(write_exec),
+      .out_data (write_addr),
+      .level    ()
+  );
+
+  pfc_fifo #(
+      .DEPTH (2),
+      .data_t(axi_wbeat_t)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (s_axil_wvalid),
+      .in_ready (w_in_ready),
+      .in_data  ({s_axil_wstrb, s_axil_wdata}),
+      .out_valid(w_valid),
+      .out_ready(write_exec),
+      .out_data (w_beat),
+      .level    ()
+  );
+
+  pfc_fifo #(
+      .DEPTH (2),
+      .data_t(logic [1:0])
+  ) u_b_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (write_exec),
+      .in_ready (b_in_ready),
+      .in_data  (write_resp),
+      .out_valid(s_axil_bvalid),
+      .out_ready(s_axil_bready),
+      .out_data (s_axil_bresp),
+      .level    ()
+  );
+
+  pfc_fifo #(
+      .DEPTH (2),
+      .data_t(axi_addr_t)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (s_axil_arvalid),
+      .in_ready (ar_in_ready),
+      .in_data  (s_axil_araddr),
+      .out_valid(ar_valid),
+      .out_ready(read_exec),
+      .out_data (read_addr),
+      .level    ()
+  );
+
+  pfc_fifo #(
+      .DEPTH (2),
+      .data_t(axi_rbeat_t)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (read_exec),
+      .in_ready (r_in_ready),
+      .in_data  ({read_resp, read_data}),
+      .out_valid(s_axil_rvalid),
+      .out_ready(s_axil_rready),
+      .out_data (r_beat),
+      .level    ()
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign s_axil_awready = aw_in_ready && rst_n;
+  assign s_axil_wready = w_in_ready && rst_n;
+  assign s_axil_arready = ar_in_ready && rst_n;
+  assign s_axil_rdata = r_beat.data;
+  assign s_axil_rresp = r_beat.resp;
+
+  assign write_exec = aw_valid && w_valid && b_in_ready;
+  assign write_strb = w_beat.strb;
+  assign write_data = w_beat.data;
+  assign read_exec = ar_valid && r_in_ready;
+
+  // ASSERTIONS
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("pfc_regs: B changed before it was taken");
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      r_beat
+  ))
+  else $error("pfc_regs: R changed before it was taken");
+
+endmodule
