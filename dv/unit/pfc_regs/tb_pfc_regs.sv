@@ -55,6 +55,15 @@ module tb_pfc_regs;
   localparam logic [15:0] R_TBL_DATA = 16'h304;
   localparam logic [15:0] R_TBL_COMMIT = 16'h308;
   localparam logic [15:0] R_TBL_STATUS = 16'h30C;
+  localparam logic [15:0] R_BIST_CTRL = 16'h400;
+  localparam logic [15:0] R_BIST_PRBS_SEED = 16'h404;
+  localparam logic [15:0] R_BIST_MARKER = 16'h408;
+  localparam logic [15:0] R_BIST_GNG_SEED = 16'h40C;
+  localparam logic [15:0] R_BIST_LB_K = 16'h410;
+  localparam logic [15:0] R_BIST_LB_KSIGMA = 16'h414;
+  localparam logic [15:0] R_BIST_CLEAR = 16'h418;
+  localparam logic [15:0] R_BIST_STATUS = 16'h41C;
+  localparam logic [15:0] R_BIST_CRC_DEC = 16'h44C;
 
   localparam logic [15:0] ALL_REGS[30] = '{
       R_ID,
@@ -156,6 +165,31 @@ module tb_pfc_regs;
   logic irq;
   pfc_events_t events;
 
+  typedef struct packed {
+    logic [9:0]  ctrl;
+    logic [30:0] prbs_seed;
+    logic [15:0] marker;
+    logic [31:0] gng_seed;
+    logic [7:0]  lb_k;
+    logic [15:0] lb_ksigma;
+  } bist_regs_t;
+
+  typedef struct packed {
+    logic chk_in_frame;
+    logic noise_ready;
+    logic [47:0] bits;
+    logic [47:0] errors;
+    logic [47:0] frames;
+    logic [31:0] ignored;
+    logic [3:0][31:0] crc;
+  } bist_inputs_t;
+
+  bist_regs_t bist_out;
+  bist_inputs_t bist_in;
+  logic bist_gng_load;
+  logic bist_clear;
+  logic bist_snapshot;
+
   // DUT
   pfc_regs #(
       .CFG(CFG)
@@ -213,8 +247,31 @@ module tb_pfc_regs;
       .dec_active      (dec_active),
       .dec_offset      (dec_offset),
       .irq             (irq),
-      .events          (events)
+      .events          (events),
+      .bist_prbs_en      (bist_out.ctrl[0]),
+      .bist_chk_en       (bist_out.ctrl[1]),
+      .bist_crc_en       (bist_out.ctrl[2]),
+      .bist_lb_en        (bist_out.ctrl[3]),
+      .bist_noise_en     (bist_out.ctrl[4]),
+      .bist_prbs_sel     (bist_out.ctrl[9:8]),
+      .bist_prbs_seed    (bist_out.prbs_seed),
+      .bist_marker_period(bist_out.marker),
+      .bist_gng_seed     (bist_out.gng_seed),
+      .bist_gng_load     (bist_gng_load),
+      .bist_lb_k         (bist_out.lb_k),
+      .bist_lb_ksigma    (bist_out.lb_ksigma),
+      .bist_clear        (bist_clear),
+      .bist_snapshot     (bist_snapshot),
+      .bist_chk_in_frame (bist_in.chk_in_frame),
+      .bist_noise_ready  (bist_in.noise_ready),
+      .bist_snap_bits    (bist_in.bits),
+      .bist_snap_errors  (bist_in.errors),
+      .bist_snap_frames  (bist_in.frames),
+      .bist_snap_ignored (bist_in.ignored),
+      .bist_snap_crc     (bist_in.crc)
   );
+
+  assign bist_out.ctrl[7:5] = '0;
 
   pfc_tbl #(
       .CFG   (CFG),
@@ -314,6 +371,11 @@ module tb_pfc_regs;
     logic dec_srst;
     logic [PROC_W-1:0] dec_active;
     logic [OFS_W-1:0] dec_offset;
+    bist_regs_t bist_out;
+    bist_inputs_t bist_in;
+    logic bist_gng_load;
+    logic bist_clear;
+    logic bist_snapshot;
   } snapshot_t;
 
   // MODEL STATE
@@ -329,6 +391,8 @@ module tb_pfc_regs;
     logic [15:0] tbl_index;
     logic slot_valid[2];
     logic [7:0] generation[2];
+    bist_regs_t bist;
+    logic bist_load;  // an accepted CTRL or GNG seed write at the edge before
   } model_t;
 
   model_t model;
@@ -346,6 +410,9 @@ module tb_pfc_regs;
     model.tbl_index  = '0;
     model.slot_valid = '{default: 1'b0};
     model.generation = '{default: 8'd0};
+    model.bist = '{ctrl: 10'h300, prbs_seed: 31'h1, marker: '0, gng_seed: 32'h1, lb_k: 8'h40,
+                   lb_ksigma: '0};
+    model.bist_load = 1'b0;
   endtask
 
   // Stored-bit mask of a table word index, 0 for a reserved index.
@@ -426,6 +493,24 @@ module tb_pfc_regs;
         model.slot_valid[1],
         model.slot_valid[0]
       };
+      R_BIST_CTRL: data = 32'(model.bist.ctrl);
+      R_BIST_PRBS_SEED: data = 32'(model.bist.prbs_seed);
+      R_BIST_MARKER: data = 32'(model.bist.marker);
+      R_BIST_GNG_SEED: data = model.bist.gng_seed;
+      R_BIST_LB_K: data = 32'(model.bist.lb_k);
+      R_BIST_LB_KSIGMA: data = 32'(model.bist.lb_ksigma);
+      R_BIST_STATUS: data = {30'b0, snap.bist_in.noise_ready, snap.bist_in.chk_in_frame};
+      16'h420: data = snap.bist_in.bits[31:0];
+      16'h424: data = 32'(snap.bist_in.bits[47:32]);
+      16'h428: data = snap.bist_in.errors[31:0];
+      16'h42C: data = 32'(snap.bist_in.errors[47:32]);
+      16'h430: data = snap.bist_in.frames[31:0];
+      16'h434: data = 32'(snap.bist_in.frames[47:32]);
+      16'h438: data = snap.bist_in.ignored;
+      16'h440: data = snap.bist_in.crc[0];
+      16'h444: data = snap.bist_in.crc[1];
+      16'h448: data = snap.bist_in.crc[2];
+      R_BIST_CRC_DEC: data = snap.bist_in.crc[3];
       default: begin
         if (is_counter(addr)) data = model.counter[(addr-R_COUNTER0)>>2];
         else resp = SLVERR;
@@ -451,6 +536,8 @@ module tb_pfc_regs;
     bit set_index;
     logic [15:0] new_index;
     logic new_slot;
+    bit expect_clear;
+    bit load_next;
     desc_t expected_desc;
     logic slot;
 
@@ -466,6 +553,8 @@ module tb_pfc_regs;
     set_index = 1'b0;
     new_index = model.tbl_index;
     new_slot = model.tbl_slot;
+    expect_clear = 1'b0;
+    load_next = 1'b0;
 
     if (write && strb == 4'hF) begin
       case (addr)
@@ -551,6 +640,26 @@ module tb_pfc_regs;
             pulse[CNT_SLOT_LOCKED] = 1'b1;
           end
         end
+        R_BIST_CTRL, R_BIST_PRBS_SEED, R_BIST_MARKER, R_BIST_GNG_SEED, R_BIST_LB_K,
+            R_BIST_LB_KSIGMA: begin
+          // Test-path settings take writes only with both paths in soft reset.
+          if (model.ctrl == 2'b11) begin
+            resp = OKAY;
+            case (addr)
+              R_BIST_CTRL: model.bist.ctrl = {data[9:8], 3'b0, data[4:0]};
+              R_BIST_PRBS_SEED: model.bist.prbs_seed = data[30:0];
+              R_BIST_MARKER: model.bist.marker = data[15:0];
+              R_BIST_GNG_SEED: model.bist.gng_seed = data;
+              R_BIST_LB_K: model.bist.lb_k = data[7:0];
+              default: model.bist.lb_ksigma = data[15:0];
+            endcase
+            load_next = addr == R_BIST_CTRL || addr == R_BIST_GNG_SEED;
+          end
+        end
+        R_BIST_CLEAR: begin
+          expect_clear = 1'b1;
+          resp = OKAY;
+        end
         default: begin
           if (is_counter(addr)) begin
             clear[(addr-R_COUNTER0)>>2] = 1'b1;
@@ -561,6 +670,10 @@ module tb_pfc_regs;
     end
 
     if (!expect_push && snap.push_valid) problem = "unexpected descriptor push";
+    if (snap.bist_clear !== expect_clear) problem = "BIST_CLEAR pulse differs";
+    if (snap.bist_snapshot !== (read && raddr == R_BIST_STATUS)) problem = "snapshot pulse differs";
+    if (snap.bist_gng_load !== model.bist_load) problem = "noise generator load differs";
+    model.bist_load = load_next;
     if (!expect_pop && snap.pop_valid) problem = "unexpected completion pop";
 
     // Table index
@@ -746,10 +859,10 @@ module tb_pfc_regs;
         );
       if (previous_snap.enc_srst !== model.ctrl[0] || previous_snap.dec_srst !== model.ctrl[1] ||
           previous_snap.dec_active !== PROC_W'(model.active) ||
-          previous_snap.dec_offset !== model.offset)
+          previous_snap.dec_offset !== model.offset || previous_snap.bist_out !== model.bist)
         $fatal(
             1,
-            "tb_pfc_regs: seed %0h edge %0d control outputs differ from CTRL and DEC_CFG",
+            "tb_pfc_regs: seed %0h edge %0d control outputs differ from CTRL, DEC_CFG or the test-path registers",
             SEED,
             edge_count - 1
         );
@@ -841,6 +954,13 @@ module tb_pfc_regs;
       events.pulse[index] = $urandom_range(0, 999) < event_pct;
     events.corrected_amount = $urandom_range(0, 3) == 0 ? $urandom() : 32'($urandom_range(0, 70));
     events.unsat_amount = 32'($urandom_range(0, 40));
+    bist_in.chk_in_frame = 1'($urandom());
+    bist_in.noise_ready = 1'($urandom());
+    bist_in.bits = {16'($urandom()), $urandom()};
+    bist_in.errors = {16'($urandom()), $urandom()};
+    bist_in.frames = {16'($urandom()), $urandom()};
+    bist_in.ignored = $urandom();
+    for (int index = 0; index < 4; index++) bist_in.crc[index] = $urandom();
     drive_stub();
   endtask
 
@@ -877,6 +997,11 @@ module tb_pfc_regs;
     sample_snap.dec_srst = dec_srst;
     sample_snap.dec_active = dec_active;
     sample_snap.dec_offset = dec_offset;
+    sample_snap.bist_out = bist_out;
+    sample_snap.bist_in = bist_in;
+    sample_snap.bist_gng_load = bist_gng_load;
+    sample_snap.bist_clear = bist_clear;
+    sample_snap.bist_snapshot = bist_snapshot;
   endtask
 
   bit engine_on;
@@ -947,7 +1072,8 @@ module tb_pfc_regs;
   function automatic logic [15:0] random_addr();
     int unsigned pick;
     pick = $urandom_range(0, 99);
-    if (pick < 70) return ALL_REGS[$urandom_range(0, 29)];
+    if (pick < 62) return ALL_REGS[$urandom_range(0, 29)];
+    if (pick < 70) return 16'(R_BIST_CTRL + 4 * $urandom_range(0, (R_BIST_CRC_DEC - R_BIST_CTRL) / 4));
     if (pick < 85) return 16'(R_COUNTER0 + 4 * $urandom_range(0, NUM_CNT));
     if (pick < 95) return 16'($urandom_range(0, 16'h3ff));
     return 16'($urandom());
@@ -960,6 +1086,7 @@ module tb_pfc_regs;
     if (addr == R_TBL_ADDR && $urandom_range(0, 1) == 1) data[15:0] = 16'($urandom_range(0, 12));
     if (addr == R_ENC_DESC_PUSH || addr == R_DEC_DESC_PUSH) data[0] = 1'($urandom_range(0, 1));
     if (addr == R_CTRL && $urandom_range(0, 3) != 0) data[1:0] = 2'b00;
+    if (addr == R_CTRL && $urandom_range(0, 3) == 0) data[1:0] = 2'b11;
     return data;
   endfunction
 
@@ -1053,6 +1180,7 @@ module tb_pfc_regs;
     bready = 1'b1;
     rready = 1'b1;
     events = '0;
+    bist_in = '0;
     writes_done = 0;
     reads_done = 0;
     writes_issued = 0;
@@ -1088,6 +1216,26 @@ module tb_pfc_regs;
     expect_write(R_TBL_STATUS, 32'h1234, SLVERR);
     expect_write(R_ENC_CMPL_W0, 32'h1234, SLVERR);
     expect_write(16'h0ffc, 32'h1234, SLVERR);
+
+    // Test-path registers take writes only while both paths are held in soft reset
+    expect_read(R_BIST_CTRL, 32'h300, OKAY);
+    expect_read(R_BIST_LB_K, 32'h40, OKAY);
+    expect_write(R_BIST_CTRL, 32'h1f, SLVERR);
+    expect_write(R_CTRL, 32'h2, OKAY);
+    expect_write(R_BIST_GNG_SEED, 32'h1234, SLVERR);
+    expect_write(R_CTRL, 32'h3, OKAY);
+    expect_write(R_BIST_CTRL, 32'hffff_ffff, OKAY);
+    expect_read(R_BIST_CTRL, 32'h31f, OKAY);
+    expect_write(R_BIST_GNG_SEED, 32'h1234, OKAY);
+    expect_read(R_BIST_GNG_SEED, 32'h1234, OKAY);
+    expect_write(R_BIST_STATUS, 32'h0, SLVERR);
+    expect_write(R_BIST_CRC_DEC, 32'h0, SLVERR);
+    expect_write(R_BIST_CLEAR, 32'h0, OKAY);
+    expect_write(R_CTRL, 32'h0, OKAY);
+    expect_write(R_BIST_CLEAR, 32'h0, OKAY);
+    expect_write(R_BIST_LB_K, 32'h12, SLVERR);
+    expect_read(R_BIST_LB_K, 32'h40, OKAY);
+    expect_read(16'h43C, 32'h0, SLVERR);
     expect_read(R_ID, 32'h5046_4543, OKAY);
     foreach (ALL_REGS[index]) begin
       queue_write(ALL_REGS[index], 32'hffff_ffff);
