@@ -144,6 +144,7 @@ package pfc_pkg;
   // Event pulses toward the counters and interrupt status. Units drive
   // their own bits, and the top ORs the vectors together.
   typedef struct packed {
+    logic               dec_short_two;     // CNT_DEC_SHORT adds two on its pulse
     logic [31:0]        corrected_amount;  // added to CNT_CORRECTED on its pulse
     logic [31:0]        unsat_amount;      // added to CNT_UNSAT on its pulse
     logic [NUM_CNT-1:0] pulse;             // indexed by pfc_cnt_e

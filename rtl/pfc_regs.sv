@@ -523,6 +523,8 @@ module pfc_regs #(
       assign amount = events.corrected_amount;
     end else if (index == CNT_UNSAT) begin : g_unsat
       assign amount = events.unsat_amount;
+    end else if (index == CNT_DEC_SHORT) begin : g_dec_short
+      assign amount = events.dec_short_two ? 32'd2 : 32'd1;
     end else begin : g_one
       assign amount = 32'd1;
     end

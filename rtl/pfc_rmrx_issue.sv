@@ -120,24 +120,12 @@ module pfc_rmrx_issue #(
 
   // SHORT FRAME COUNT
   // A close carried on a first step that is itself short ends two frames in
-  // one cycle, so the second count is owed to a later cycle.
-  logic [1:0] short_owed_q;
-  logic [2:0] short_total;
-  logic       short_pulse;
+  // one cycle, and both count in it.
+  logic short_own;
+  logic short_carried;
 
-  assign short_total = 3'(short_owed_q) + 3'((b_valid || b_close) && c_short) +
-      3'(b_valid && b_close);
-  assign short_pulse = (short_total != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      short_owed_q <= '0;
-    end else if (srst) begin
-      short_owed_q <= '0;
-    end else begin
-      short_owed_q <= 2'(short_total - 3'(short_pulse));
-    end
-  end
+  assign short_own = (b_valid || b_close) && c_short;
+  assign short_carried = b_valid && b_close;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,9 +148,10 @@ module pfc_rmrx_issue #(
       out_underrun <= c_underrun && !srst;
       events <= '0;
       events.pulse[pfc_pkg::CNT_OVERRUN] <= drop_beat;
-      events.pulse[pfc_pkg::CNT_NO_DESC] <= nodesc_pulse && !srst;
+      events.pulse[pfc_pkg::CNT_NO_DESC] <= nodesc_pulse;
       events.pulse[pfc_pkg::CNT_UNDERRUN] <= c_underrun && !srst;
-      events.pulse[pfc_pkg::CNT_DEC_SHORT] <= short_pulse && !srst;
+      events.pulse[pfc_pkg::CNT_DEC_SHORT] <= (short_own || short_carried) && !srst;
+      events.dec_short_two <= short_own && short_carried && !srst;
       events.pulse[pfc_pkg::CNT_DEC_LONG] <= b_valid && c_long && !srst;
     end
   end
@@ -199,9 +188,10 @@ module pfc_rmrx_issue #(
   end
 
   // ASSERTIONS
-  a_short_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) short_total <= 3'd3)
-  else $error("pfc_rmrx: short frame count overflow");
+  a_short_two :
+  assert property (@(posedge clk) disable iff (!rst_n) events.dec_short_two |->
+      events.pulse[pfc_pkg::CNT_DEC_SHORT])
+  else $error("pfc_rmrx: second short count without the first");
 
   // The stages from the slot to the output register are fixed at five.
   initial begin

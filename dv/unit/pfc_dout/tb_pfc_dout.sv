@@ -435,6 +435,7 @@ module tb_pfc_dout;
   int offered_since;
   int got_beats;
   int got_overflow;
+  int overflow_now;  // first dropped steps the model writes in this cycle
   longint exp_corrected_total;
   longint got_corrected_total;
   longint exp_unsat_total;
@@ -486,6 +487,7 @@ module tb_pfc_dout;
   task automatic model_write(int w);
     int held;
     held = written - taken;
+    overflow_now = 0;
     if (close_pending >= 0 && held < int'(DEPTH)) begin
       beat_t b;
       b = '{close: 1, data: '0, marker: 0, sof: 0, err: 1, last: 1, wait_cycles: 0,
@@ -544,6 +546,7 @@ module tb_pfc_dout;
         end else begin
           fr.dropping = 1'b1;
           fr.status.ofifo_overflow = 1'b1;
+          overflow_now++;
           if (!fr.beats_open) begin
             // nothing of the frame left, so no closing beat
           end else if (held < int'(DEPTH)) begin
@@ -630,6 +633,11 @@ module tb_pfc_dout;
       if (events.pulse[CNT_UNSAT]) got_unsat_total += events.unsat_amount;
       if (events.pulse[CNT_BANK_CONFLICT]) error("BANK_CONFLICT pulsed by pfc_dout");
       got_overflow += int'(events.pulse[CNT_OFIFO_OVF]);
+      // OFIFO_OVF counts in the cycle the first dropped step reaches the FIFO write.
+      if (int'(events.pulse[CNT_OFIFO_OVF]) != overflow_now) begin
+        error($sformatf("OFIFO_OVF pulse %0d in cycle %0d, expected %0d", events.pulse[CNT_OFIFO_OVF],
+                        cycle, overflow_now));
+      end
     end
 
     // Inputs for the next cycle

@@ -688,7 +688,8 @@ module tb_pfc_regs;
     for (int index = 0; index < NUM_CNT; index++) begin
       logic [31:0] amount;
       amount = (index == CNT_CORRECTED) ? snap.events.corrected_amount :
-               (index == CNT_UNSAT) ? snap.events.unsat_amount : 32'd1;
+               (index == CNT_UNSAT) ? snap.events.unsat_amount :
+               (index == CNT_DEC_SHORT && snap.events.dec_short_two) ? 32'd2 : 32'd1;
       if (clear[index]) model.counter[index] = '0;
       if (pulse[index]) model.counter[index] = model.counter[index] + amount;
     end
@@ -954,6 +955,7 @@ module tb_pfc_regs;
       events.pulse[index] = $urandom_range(0, 999) < event_pct;
     events.corrected_amount = $urandom_range(0, 3) == 0 ? $urandom() : 32'($urandom_range(0, 70));
     events.unsat_amount = 32'($urandom_range(0, 40));
+    events.dec_short_two = $urandom_range(0, 3) == 0;
     bist_in.chk_in_frame = 1'($urandom());
     bist_in.noise_ready = 1'($urandom());
     bist_in.bits = {16'($urandom()), $urandom()};

@@ -1013,7 +1013,7 @@ module tb_pfc_rmrx;
       got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP")) $display("rtl nodesc cycle %0d", cycle);
       got_underrun += int'(events.pulse[CNT_UNDERRUN]);
-      got_short += int'(events.pulse[CNT_DEC_SHORT]);
+      got_short += int'(events.pulse[CNT_DEC_SHORT]) * (events.dec_short_two ? 2 : 1);
       got_long += int'(events.pulse[CNT_DEC_LONG]);
     end
 
