@@ -233,7 +233,6 @@ module pfc_regs #(
   logic dec_cfg_ok;
   logic [7:0] new_active;
   logic bist_cfg_ok;
-  logic bist_write_hit;
   logic [1:0] bist_write_resp;
   logic bist_read_hit;
   logic [31:0] bist_read_data;
@@ -325,7 +324,7 @@ module pfc_regs #(
           if (counter_hit) begin
             counter_clear[counter_index] = 1'b1;
             write_resp = RESP_OKAY;
-          end else if (bist_write_hit) begin
+          end else begin
             write_resp = bist_write_resp;
           end
         end
@@ -420,7 +419,6 @@ module pfc_regs #(
       .write_addr        (write_addr),
       .write_data        (write_data),
       .cfg_ok            (bist_cfg_ok),
-      .write_hit         (bist_write_hit),
       .write_resp        (bist_write_resp),
       .read_exec         (read_exec),
       .read_addr         (read_addr),

@@ -8,7 +8,6 @@ module pfc_regs_bist (
     input  logic [15:0] write_addr,
     input  logic [31:0] write_data,
     input  logic        cfg_ok,      // both paths held in soft reset
-    output logic        write_hit,
     output logic [ 1:0] write_resp,
     input  logic        read_exec,
     input  logic [15:0] read_addr,
@@ -87,7 +86,6 @@ module pfc_regs_bist (
   logic write_clear;
 
   always_comb begin
-    write_hit = 1'b1;
     write_resp = cfg_ok ? RESP_OKAY : RESP_SLVERR;
     write_ctrl = 1'b0;
     write_prbs_seed = 1'b0;
@@ -107,10 +105,7 @@ module pfc_regs_bist (
         write_clear = write_exec;
         write_resp  = RESP_OKAY;
       end
-      default: begin
-        write_hit  = 1'b0;
-        write_resp = RESP_SLVERR;
-      end
+      default: write_resp = RESP_SLVERR;
     endcase
   end
 
