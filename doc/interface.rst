@@ -704,7 +704,10 @@ first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
 the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat
 holding its frame's last bit is taken (one cycle later for the second of two
 frames ending in one beat). A frame whose record has not completed when an
-encoder soft reset starts is aborted, even if its last beat was taken.
+encoder soft reset starts is aborted, even if its last beat was taken. A
+decoder record completes in the cycle after the output FIFO write of its
+frame's last step (or of its closing beat), so a decoder soft reset that
+starts at the edge of that write aborts it.
 
 Errors
 ------
