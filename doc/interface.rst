@@ -706,7 +706,7 @@ holding its frame's last bit is taken (one cycle later for the second of two
 frames ending in one beat). A frame whose record has not completed when an
 encoder soft reset starts is aborted, even if its last beat was taken. A
 decoder record completes in the cycle after the output FIFO write of its
-frame's last step (or of its closing beat), so a decoder soft reset that
+frame's last step, so a decoder soft reset that
 starts at the edge of that write aborts it.
 
 Errors
