@@ -19,6 +19,8 @@ The files in ``syn/`` are:
   report, and prints the summary with the cell count by unit, the run time
   and the peak memory.
 - ``timing.tcl``, the post-synthesis timing report.
+- ``paths.sh`` and ``paths.tcl``, which time an earlier netlist again and
+  group its failing endpoints by unit (see Failing paths).
 - ``canonicalize.tcl`` and ``merge_modules.py``, which merge identical
   module copies after elaboration (see Hierarchy).
 - ``unit_cells.py``, which sums the hierarchical cell report by unit.
@@ -76,10 +78,34 @@ macro output only in the cycle after a read, and holds the last read word
 in flops otherwise. This costs WIDTH flops and a WIDTH-bit multiplexer per
 wrapper, and keeps the read timing of the behavioral array.
 
-The libraries do not say what a fakeregfile returns when a word is read
-and written in the same cycle. We assume the old word, as the behavioral
-array does. This must be confirmed against a real register file before
-tapeout.
+Read during write
+~~~~~~~~~~~~~~~~~
+
+The platform does not define what a fakeregfile read returns when the same
+word is written at the same edge. We read the Liberty views
+(``lib/NLDM/fakeregfile_*.lib``), the LEF views and the Verilog models in
+``verilog/`` of the ASAP7 platform:
+
+- The Liberty memory groups name the address pin of each port and nothing
+  else about their interaction. The LEF views are physical only.
+- The model of fakeregfile_32x46 is the only one with the pins of its
+  Liberty and LEF views. Both of its ports update at the same edge, so it
+  returns the old word. It does not compile as shipped, it ORs the write
+  data into the stored word and it ignores ``wmask_in``, so it is not taken
+  as the definition of the macro.
+- The models of fakeregfile_64x64 and fakeregfile_128x64 have the
+  single-port pins of a fakeram7 and match neither of their views.
+
+The polarity of ``wmask_in`` is not given either. The wrappers drive it
+high, and the macro models take a high bit as written.
+
+We keep the old word, as the behavioral array gives it, in the wrapper and
+the macro models. Two users depend on it. ``pfc_dline`` reads and
+overwrites the same ring word in every cycle, and the DM store of
+``pfc_dproc`` meets its read and write on one word when M equals m_max.
+Both must be checked against the register file chosen for tapeout, or
+changed so that the two ports never meet on a word, as ``pfc_time``
+already does by reading one word ahead of its write.
 
 Macro models
 ~~~~~~~~~~~~
@@ -171,6 +197,15 @@ timing report.
      - Peak memory
      - Command
    * - ``pfc_top_layout``
+     - main at 629a6f4 (as 1662876 with the open-frame change in
+       ``pfc_sched_enc``)
+     - 167,339 (142)
+     - 33,947
+     - -2,089.2
+     - 14 min 28 s
+     - 0.72 GB
+     - ``make synth-layout``
+   * - ``pfc_top_layout``
      - main at 1662876 (table rework, test path, staged ``pfc_rmrx``,
        registered ports, output FIFO in RAM), flow memory guard
      - 166,067 (142)
@@ -204,13 +239,15 @@ timing report.
      - 7.6 GB
      - ``make synth``
 
-Hold slack before clock tree synthesis is -2.3 ps at BC in both builds, on
-a few register pairs. The flow repairs hold after the clock tree is built.
+Hold slack before clock tree synthesis is -2.3 ps at BC in every run. At
+629a6f4 it is on the data pins of fakeregfile_32x46 tiles, whose 50 ps
+hold exceeds the clock-to-output delay of the flop that drives them. The
+flow repairs hold after the clock tree is built.
 
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-Cells of ``make synth-layout`` at 1662876 by kept module below ``u_top``.
+Cells of ``make synth-layout`` at 629a6f4 by kept module below ``u_top``.
 The decoder core shell with its controller, the registers, encoder,
 packer, output, time line, the rest of ``pfc_rmrx`` and the test path
 outside the noise generator fall below the 20,000 limit and are counted in
@@ -221,16 +258,16 @@ Unit                   Cells        Macros
 =====================  ===========  =======
 ``pfc_dproc`` 0        24,841       61
 ``pfc_dproc`` 1        25,074       61
-``pfc_gng``            35,980       0
+``pfc_gng``            36,196       0
 ``pfc_rmrx_buf``       22,779       1
-``pfc_sched``          26,171       0
+``pfc_sched``          27,179       0
 ``pfc_tbl``            4,154        16
-glue in ``pfc_top``    27,068       3
-total                  166,067      142
+glue in ``pfc_top``    27,116       3
+total                  167,339      142
 =====================  ===========  =======
 
 The layout build is 2.8 times the 60,000-cell budget. The noise generator
-alone is 35,980 cells (about 4,500 per sample), and each processor keeps
+alone is 36,196 cells (about 4,500 per sample), and each processor keeps
 about 25,000 cells of logic and pipeline flops once its arrays are macros.
 No array above 4,096 bits is left outside the wrappers, so both targets now
 run with the flow's default memory guard.
@@ -252,6 +289,49 @@ with the earlier tile rule (fakeram7_64x256 in the post store), and its
 netlist read was repeated by hand with that macro listed, because the
 macro list had changed during the run.
 
+Failing paths
+~~~~~~~~~~~~~
+
+``syn/paths.sh`` times the netlist of an earlier run again, without
+synthesis, and groups every failing setup endpoint at WC by the units of
+its start and end. It takes the top and the flow variables of that run:
+
+.. code-block:: sh
+
+   syn/paths.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
+
+The report is ``logs/asap7/<top>/base/1_4_paths.log``. It lists each family
+with its endpoint count, worst slack and TNS, and the units that its worst
+path passes. ``EXCLUDE_START`` leaves out startpoints (register clock pin
+patterns), and ``MASK_THROUGH`` masks every path through the cells that
+match its patterns, so that the families behind a known one can be seen.
+Both act on this report only. Cells merged into a parent module carry no
+unit name and are reported as ``top``.
+
+In the layout build at 629a6f4, all 3,861 failing endpoints start in the
+decoder descriptor queue:
+
+=================================  =========  ===========  ============
+End unit                           Endpoints  Worst (ps)   TNS (ps)
+=================================  =========  ===========  ============
+``pfc_regs`` (DEC_LOST counter)    33         -2,089.2     -51,945
+``pfc_cmpl_q``                     1,718      -1,819.0     -2,218,424
+``pfc_desc_q``                     11         -1,156.8     -12,069
+``pfc_rmrx`` and its stages        20         -1,072.1     -16,721
+``pfc_rmrx_buf``                   2,079      -854.2       -1,682,511
+=================================  =========  ===========  ============
+
+Every one of them passes the overrun and bind decision of
+``pfc_rmrx_buf``. With the descriptor queue left out as a start, the same
+endpoints fail from the buffer's own window count, and with the buffer
+registers also left out, from the static puncture pattern of ``pfc_tbl``.
+With the descriptor queue left out and every path through
+``pfc_rmrx_buf`` masked, 12 endpoints still fail, all on the frame
+decision of ``pfc_rmrx``: the no-descriptor count in ``pfc_rmrx_bind``
+(-299.9 ps), the DEC_LOST counter through the descriptor take (-207.2 ps)
+and an event flag of ``pfc_rmrx_issue`` (-155.7 ps). No other unit has a
+failing endpoint in this build.
+
 Known issues
 ------------
 
@@ -261,18 +341,23 @@ Known issues
   and ends in the DEC_LOST counter of ``pfc_regs`` and the completion
   backlog of ``pfc_cmpl_q``. It gives -928.1 ps in the full build (before
   the rework), -1,008.8 ps and -365.3 ps (flat) in the layout build at
-  bb0d70a, and -1,774.1 ps in the layout build at 1662876. The staged
+  bb0d70a, -1,774.1 ps at 1662876 and -2,089.2 ps at 629a6f4. The staged
   ``pfc_rmrx`` registers the compares that bind a frame, but the lost
   decision still reaches the descriptor head through the buffer's overrun
-  decision for the arriving beat, and on this path it got longer. The 30
-  worst endpoints of every run are in this family.
-- The layout build is 166,067 cells against a budget of 60,000.
+  decision for the arriving beat. In the layout build at 629a6f4 every
+  failing endpoint is in this family (see Failing paths).
+- The RTL on this path is the same at 1662876 and 629a6f4, yet its slack
+  moved by 315 ps. Post-synthesis slack on a path of 80 to 100 levels is
+  therefore good to a few hundred picoseconds only.
+- The layout build is 167,339 cells against a budget of 60,000.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
   modules above 20,000 NAND2 equivalents, which merges ``pfc_len_mod`` into
   its parent.
-- The fakeregfile read-during-write behavior is assumed (see RAM macros).
+- The fakeregfile read-during-write behavior and the ``wmask_in``
+  polarity are assumed, and ``pfc_dline`` and the DM store of
+  ``pfc_dproc`` depend on the former (see Read during write).
 
 Not run
 -------
