@@ -151,6 +151,11 @@ synth:
 synth-layout:
 	@syn/synth.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
 
+# Reset from unknown state of the make synth-layout netlist, in Icarus
+.PHONY: gate-reset
+gate-reset:
+	@dv/gate/run.sh $(BUILD)/gate
+
 # MUTANTS
 mutants:
 	@$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)

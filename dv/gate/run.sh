@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+out=${1:?usage: dv/gate/run.sh OUTPUT_DIR}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+top=pfc_top_layout
+work=${SYN_WORK:-$root/build/syn}
+netlist=$work/results/asap7/$top/base/1_2_yosys.v
+limit=${GATE_TIMEOUT:-3600}
+
+fail() {
+  echo "gate-reset: FAIL: $*"
+  exit 1
+}
+
+# INPUTS
+# The netlist is taken from the synthesis results and is never copied.
+[[ -s $netlist ]] || fail "no netlist at $netlist (run make synth-layout first)"
+cells=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7/verilog/stdcell
+models=("$cells"/*RVT*.v "$cells"/empty.v)
+for model in "${models[@]}"; do
+  [[ -s $model ]] || fail "missing cell model $model"
+done
+command -v iverilog > /dev/null || fail "iverilog not found"
+
+echo "gate-reset: netlist $netlist ($(date -u -r "$netlist" '+%F %T UTC'))"
+newer=$(find "$root/rtl" -name '*.sv' -newer "$netlist" | wc -l)
+if ((newer > 0)); then
+  echo "gate-reset: warning: $newer RTL files are newer than the netlist"
+fi
+
+# BUILD
+mkdir -p "$out"
+start=$SECONDS
+iverilog -g2012 -o "$out/sim" -s tb_pfc_gate_reset \
+  "$root/dv/gate/tb_pfc_gate_reset.sv" "$root"/dv/macros/*.sv "${models[@]}" "$netlist" \
+  > "$out/build.log" 2>&1 || { tail -20 "$out/build.log"; fail "iverilog build, see $out/build.log"; }
+# Icarus cannot use the conditional edge paths of the flop models. They are
+# delays, which a zero-delay run ignores, so only those messages are allowed.
+if grep -v "sorry: ifnone with an edge-sensitive path is not supported" "$out/build.log" | grep -q .; then
+  cat "$out/build.log"
+  fail "unexpected iverilog messages, see $out/build.log"
+fi
+echo "gate-reset: built in $((SECONDS - start)) s"
+
+# RUN
+# A run that times out or ends without its verdict line fails.
+start=$SECONDS
+rc=0
+timeout "$limit" vvp -n "$out/sim" > "$out/run.log" 2>&1 || rc=$?
+elapsed=$((SECONDS - start))
+grep -E "^(X |ERROR|cycles|samples|data|  |first|ID|BUILD0|LAT_|CTRL|PASS|FAIL)" "$out/run.log" | head -60 || true
+((rc != 124)) || fail "simulation timed out after $limit s"
+((rc == 0)) || fail "simulation exited with $rc after $elapsed s, see $out/run.log"
+if ! grep -q "^PASS tb_pfc_gate_reset" "$out/run.log"; then
+  grep "^gate_reset " "$root/dv/tests/known_issues.txt" | sed 's/^gate_reset /gate-reset: known issue: /' || true
+  fail "after $elapsed s, see $out/run.log"
+fi
+echo "gate-reset: passed in $elapsed s"
