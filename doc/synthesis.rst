@@ -230,6 +230,14 @@ timing report.
      - 14 min 56 s
      - 0.78 GB
      - ``syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768 FLOW_VARIANT=flat`` (at bb0d70a)
+   * - ``pfc_syn_dproc``
+     - main at 629a6f4
+     - 155,027 (216)
+     - 57,120
+     - +1,595.8
+     - 16 min 31 s
+     - 1.03 GB
+     - ``syn/synth.sh pfc_syn_dproc``
    * - ``pfc_top``
      - main at d1eb5f0, earlier code table and tile rule
      - 2,976,730 (1,020)
@@ -288,6 +296,28 @@ This run predates the present flow files in two ways. It was elaborated
 with the earlier tile rule (fakeram7_64x256 in the post store), and its
 netlist read was repeated by hand with that macro listed, because the
 macro list had changed during the run.
+
+Decoder processor
+~~~~~~~~~~~~~~~~~
+
+One processor at the default configuration (``pfc_syn_dproc``, 32 lanes,
+m_max 128) meets 333 MHz at WC with +1,595.8 ps of slack and no failing
+endpoint. Both edges of the processor are registered, so the port delays
+of the unit top do not limit it. The worst path in each part is:
+
+===============================  ==========  ==============================
+Part                             Slack (ps)  Worst path
+===============================  ==========  ==============================
+Check node, first stage          +1,595.8    ``cnu_in_q`` to ``stage1_q``
+Post-store read enable           +1,724.7    ``e2_line_q`` to a macro
+Variable node and bypass         +1,802.2    ``bypass_match_q`` to
+                                             ``out_link``
+Delay-line pointer               +1,961.7    ``ptr_q`` to ``ptr_q``
+Pre-store addresses              +2,065.3    ``s1_go_q`` to a macro
+===============================  ==========  ==============================
+
+The first check-node stage arrives at 1,389 ps in 27 levels, so the
+two-stage check node leaves room for wires.
 
 Failing paths
 ~~~~~~~~~~~~~
