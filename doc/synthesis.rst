@@ -316,7 +316,7 @@ Delay-line pointer               +1,961.7    ``ptr_q`` to ``ptr_q``
 Pre-store addresses              +2,065.3    ``s1_go_q`` to a macro
 ===============================  ==========  ==============================
 
-The first check-node stage arrives at 1,389 ps in 27 levels, so the
+The first check-node stage arrives at 1,389 ps in 28 cells, so the
 two-stage check node leaves room for wires.
 
 Failing paths
