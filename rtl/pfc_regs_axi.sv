@@ -55,6 +55,7 @@ module pfc_regs_axi (
   // one transfer per cycle.
   axi_wbeat_t w_beat;
   axi_rbeat_t r_beat;
+  logic [1:0] b_resp;
   logic aw_in_ready;
   logic w_in_ready;
   logic ar_in_ready;
@@ -110,7 +111,7 @@ module pfc_regs_axi (
       .in_data  (write_resp),
       .out_valid(s_axil_bvalid),
       .out_ready(s_axil_bready),
-      .out_data (s_axil_bresp),
+      .out_data (b_resp),
       .level    ()
   );
 
@@ -151,8 +152,11 @@ module pfc_regs_axi (
   assign s_axil_awready = aw_in_ready && rst_n;
   assign s_axil_wready = w_in_ready && rst_n;
   assign s_axil_arready = ar_in_ready && rst_n;
+  // The FIFO storage is not reset, so the response bits are forced to OKAY
+  // while their valid is low to keep these outputs known from reset on.
+  assign s_axil_bresp = s_axil_bvalid ? b_resp : 2'b00;
   assign s_axil_rdata = r_beat.data;
-  assign s_axil_rresp = r_beat.resp;
+  assign s_axil_rresp = s_axil_rvalid ? r_beat.resp : 2'b00;
 
   assign write_exec = aw_valid && w_valid && b_in_ready;
   assign write_strb = w_beat.strb;
