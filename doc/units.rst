@@ -119,7 +119,15 @@ pfc_bist at the stream ports
 Events
   Every unit drives a ``pfc_events_t`` with pulses in counter order. The top
   ORs them into pfc_regs, which counts them and sets IRQ_STATUS bit i for
-  counter i below 15.
+  counter i below 15. A DEC_SHORT pulse with ``dec_short_two`` set adds two,
+  because a close notice carried on a step that ends its own frame short
+  ends two frames in one cycle. pfc_rmrx registers its pulses with the step
+  that enters the head, and the OFIFO_OVF pulse of pfc_dout comes from the
+  FIFO write stage without a register, so each event counts in the cycle
+  the specification names.
+
+  Inside pfc_regs, pfc_regs_axi holds the two-entry AXI4-Lite channel
+  buffers and pfc_regs_bist the test-path registers at 0x400 to 0x44C.
 
 Code-table storage
 ------------------
