@@ -233,9 +233,16 @@ is bound to that step in the cycle after its handshake. TREADY is raised in
 a cycle only when the step the encoder issues in the next cycle is such a
 data step and the path is out of reset. It does not depend on TVALID. TREADY
 is therefore low with no open descriptor, during tail steps and the zero
-steps of a short frame, in soft reset, and while a stall on coded out holds
-the encoder. With TVALID and coded TREADY held high, beats are taken one per
-cycle, and the only idle cycles are the tail steps.
+steps of a short frame, and in soft reset. With TVALID and coded TREADY held
+high, beats are taken one per cycle, and the only idle cycles are the tail
+steps.
+
+TREADY is driven straight from a register, so it is decided one cycle ahead
+and sees a stall on coded out one cycle late. A beat can still be taken in
+the first cycle in which a stall holds the encoder. Its step is bound in
+the next cycle as usual and waits in the step buffer ahead of the encoder.
+TREADY is low while that buffer holds steps that the stall kept back, and it
+rises again once a beat taken now would leave with the encoder latency.
 
 The data of a frame starts with the first beat after the previous frame's
 TLAST (or after a hard reset). If TLAST comes before the descriptor length,
@@ -698,7 +705,9 @@ delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
-handshake when coded TREADY has been high since that handshake. A partial
+handshake when coded TREADY has been high since the cycle before that
+handshake. The cycle before counts because info TREADY is registered and
+cannot yet refuse a beat in the cycle after a stall. A partial
 beat is flushed one cycle later than a full one, because the packer must
 first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
 the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat

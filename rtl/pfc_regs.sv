@@ -74,6 +74,7 @@ module pfc_regs #(
 
     // Control and events
     output logic                                      enc_srst,
+    output logic                                      enc_srst_next,  // ENC_SRST in the next cycle
     output logic                                      dec_srst,
     output logic                 [        PROC_W-1:0] dec_active,
     output logic                 [pfc_pkg::OFS_W-1:0] dec_offset,
@@ -659,8 +660,9 @@ module pfc_regs #(
     end
   end
 
-  assign enc_srst   = ctrl_q[0];
-  assign dec_srst   = ctrl_q[1];
+  assign enc_srst = ctrl_q[0];
+  assign enc_srst_next = write_ctrl ? write_data[0] : ctrl_q[0];
+  assign dec_srst = ctrl_q[1];
   assign dec_active = active_q;
   assign dec_offset = offset_q;
 

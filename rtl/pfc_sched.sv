@@ -11,6 +11,7 @@ module pfc_sched #(
     input logic clk,
     input logic rst_n,
     input logic enc_srst,
+    input logic enc_srst_next,  // enc_srst in the next cycle
     input logic dec_srst,
     input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_cfg_active,
     input logic [pfc_pkg::OFS_W-1:0] dec_cfg_offset,
@@ -246,6 +247,7 @@ module pfc_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .srst(enc_srst),
+      .srst_next(enc_srst_next),
       .head_valid(enc_head_valid),
       .head_desc(enc_head),
       .head_record(enc_head_record),

@@ -9,6 +9,7 @@ module pfc_sched_enc #(
     input logic clk,
     input logic rst_n,
     input logic srst,
+    input logic srst_next, // srst in the next cycle
 
     // Descriptor queue head
     input logic head_valid,
@@ -106,17 +107,39 @@ module pfc_sched_enc #(
   logic [CFG.lanes-1:0] beat_data;
   logic beat_user;
   logic beat_last;
-  logic ready_next;  // the step after this cycle takes a beat
+  logic info_ready;
+  logic open_ready;
 
   // OPEN FRAME
-  logic [pfc_pkg::LEN_W-1:0] data_left;  // data steps left in the frame, current step included
   logic open_row;  // a beat taken now binds to the first step of the row entry
 
   // OUTPUT BUFFER
-  logic out_valid;
-  enc_step_t out_step;
-  logic skid_valid;
-  enc_step_t skid_step;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam logic [1:0] OUT_FULL = 2'(OUT_DEPTH);
+  enc_step_t [OUT_DEPTH-1:0] out_entry;
+  logic [1:0] out_count;
+  logic [1:0] out_place;  // entry that a step issued now is written to
+  logic out_drain;
+
+  // NEXT CYCLE
+  logic step_next_valid;
+  logic step_next_tail;
+  logic step_next_last_data;
+  logic step_next_last;
+  logic row_valid_next;
+  logic fill_next;
+  logic drop_next;
+  logic beat_valid_next;
+  logic beat_last_next;
+  logic [1:0] out_count_next;
+  logic need_beat_next;
+  logic issue_ok_next;
+  logic bound_next;
+  logic take_next;
+  logic short_next;
+  logic long_next;
+  logic want_beat_next;
+  logic room_next;
 
   logic plan_load;
   logic plan_advance;
@@ -133,8 +156,6 @@ module pfc_sched_enc #(
   logic long_now;
   logic last_data_now;
   enc_step_t new_step;
-  logic out_taken;
-  logic skid_next;
 
   // PLAN
   assign row_advance = row_valid && ctx_load_ready;
@@ -243,7 +264,11 @@ module pfc_sched_enc #(
       .step_valid(ctx_valid),
       .step_ctx(ctx),
       .step_take(ctx_take),
-      .step_cut(1'b0)
+      .step_cut(1'b0),
+      .next_valid(step_next_valid),
+      .next_tail(step_next_tail),
+      .next_last_data(step_next_last_data),
+      .next_last(step_next_last)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,57 +280,28 @@ module pfc_sched_enc #(
   end
 
   // STEP ISSUE
-  // A beat is taken into the input register and bound in the next cycle, so
-  // info TVALID never reaches the step counter. TREADY is raised only when
-  // the step after this cycle is a data step of an open frame, which keeps
-  // beats from being taken ahead of their descriptor or in a tail.
-  assign issue_ok = ctx_valid && !skid_valid && !srst;
-  assign need_beat = !ctx.tail && !fill_mode;
-  assign beat_bound = issue_ok && need_beat && beat_valid;
-  assign ctx_take = issue_ok && (!need_beat || beat_valid);
+  assign issue_ok      = ctx_valid && (out_count != OUT_FULL) && !srst;
+  assign need_beat     = !ctx.tail && !fill_mode;
+  assign beat_bound    = issue_ok && need_beat && beat_valid;
+  assign ctx_take      = issue_ok && (!need_beat || beat_valid);
 
-  assign short_now = beat_bound && beat_last && !ctx.last_data;
-  assign long_now = beat_bound && !beat_last && ctx.last_data;
+  assign short_now     = beat_bound && beat_last && !ctx.last_data;
+  assign long_now      = beat_bound && !beat_last && ctx.last_data;
   assign last_data_now = ctx_take && !ctx.tail && ctx.last_data;
-  assign frame_start = ctx_take && ctx.first;
+  assign frame_start   = ctx_take && ctx.first;
 
   // OPEN FRAME
   // The open frame describes the step that a beat taken in this cycle binds to, which is
   // issued a cycle later, so the PRBS source can set TLAST and the seed ahead of the bind.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_left <= '0;
-    end else if (row_advance) begin
-      data_left <= row_desc.length;
-    end else if (ctx_take && !ctx.tail) begin
-      data_left <= data_left - 1'b1;
-    end
-  end
+  assign open_row      = ctx_take ? ctx.last : !ctx_valid;
+  assign open_valid    = open_ready;
+  assign open_first    = open_row || (!ctx_take && ctx.first);
+  assign open_tag      = open_row ? row_desc.tag : ctx.tag;
+  assign open_last     = step_next_last_data;
+  assign open_drop     = drop_mode && !srst;
 
-  assign open_row   = ctx_take ? ctx.last : !ctx_valid;
-  assign open_valid = ready_next && (!beat_valid || beat_bound) && !srst;
-  assign open_first = open_row || (!ctx_take && ctx.first);
-  assign open_tag   = open_row ? row_desc.tag : ctx.tag;
-  always_comb begin
-    if (open_row) open_last = row_desc.length == pfc_pkg::LEN_W'(1);
-    else if (ctx_take) open_last = data_left == pfc_pkg::LEN_W'(2);
-    else open_last = ctx.last_data;
-  end
-  assign open_drop = drop_mode && !srst;
-
-  always_comb begin
-    if (!ctx_take) ready_next = ctx_valid ? need_beat : row_valid;
-    else if (ctx.last) ready_next = row_valid;
-    else if (ctx.last_data || ctx.tail) ready_next = 1'b0;
-    else ready_next = !fill_mode && !short_now;
-  end
-
-  assign drop_now = drop_mode || long_now;
-  // A beat is also refused while the step buffer fills, so that a beat taken
-  // after a coded-out stall always binds in the next cycle and keeps LAT_ENC.
-  assign skid_next = out_valid && !out_taken && (skid_valid || ctx_take);
-  assign s_info_tready = !srst && (drop_now || (ready_next && (!beat_valid || beat_bound) && !skid_next));
-  assign beat = s_info_tvalid && s_info_tready;
+  assign drop_now      = drop_mode || long_now;
+  assign beat          = s_info_tvalid && info_ready;
 
   always_comb begin
     new_step = '0;
@@ -313,6 +309,48 @@ module pfc_sched_enc #(
     new_step.marker = beat_bound && beat_user;
     new_step.u = beat_bound ? beat_data : '0;
   end
+
+  // NEXT CYCLE
+  // Info TREADY is a register, so the issue rules are evaluated one cycle ahead
+  // on the next state of the step counter, the binding flags and the buffer.
+  assign row_valid_next = !srst && (plan_advance || (row_valid && !row_advance));
+  assign fill_next = !srst && !last_data_now && (short_now || fill_mode);
+  assign drop_next = srst ? (drop_mode || mid_frame) :
+      !(beat && drop_now && s_info_tlast) && (long_now || drop_mode);
+  assign beat_valid_next = !srst && ((beat && !drop_now) || (beat_valid && !beat_bound));
+  assign beat_last_next = (beat && !drop_now) ? s_info_tlast : beat_last;
+  assign out_count_next = srst ? '0 : out_count - 2'(out_drain) + 2'(ctx_take);
+
+  assign need_beat_next = !step_next_tail && !fill_next;
+  assign issue_ok_next = step_next_valid && (out_count_next != OUT_FULL) && !srst_next;
+  assign bound_next = issue_ok_next && need_beat_next && beat_valid_next;
+  assign take_next = issue_ok_next && (!need_beat_next || beat_valid_next);
+  assign short_next = bound_next && beat_last_next && !step_next_last_data;
+  assign long_next = bound_next && !beat_last_next && step_next_last_data;
+
+  always_comb begin
+    if (!take_next) want_beat_next = step_next_valid ? need_beat_next : row_valid_next;
+    else if (step_next_last) want_beat_next = row_valid_next;
+    else if (step_next_last_data || step_next_tail) want_beat_next = 1'b0;
+    else want_beat_next = !fill_next && !short_next;
+  end
+
+  // A beat is taken only if the buffer is sure to have room for its step in the
+  // cycle after, even if the encoder takes nothing meanwhile. It is refused when
+  // the step would wait behind older ones with the encoder running, to keep LAT_ENC.
+  assign room_next = (out_count_next < 2'd2) || (out_count_next == 2'd2 && !take_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_ready <= 1'b0;
+      open_ready <= 1'b0;
+    end else begin
+      info_ready <= !srst_next && (drop_next || long_next || (want_beat_next && room_next));
+      open_ready <= !srst_next && want_beat_next;
+    end
+  end
+
+  assign s_info_tready = info_ready;
 
   // INPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,43 +405,39 @@ module pfc_sched_enc #(
     note_status.short_frame = fill_mode;
     note_status.long_frame = long_now;
   end
-  assign note_valid  = last_data_now;
+  assign note_valid = last_data_now;
   assign note_record = ctx.record;
-  assign note_steps  = frame_steps;
+  assign note_steps = frame_steps;
   assign event_short = last_data_now && fill_mode;
-  assign event_long  = long_now;
+  assign event_long = long_now;
 
   // OUTPUT BUFFER
-  assign out_taken   = out_valid && enc_step_ready;
+  assign enc_step_valid = (out_count != '0);
+  assign enc_step = out_entry[0];
+  assign out_drain = enc_step_valid && enc_step_ready;
+  assign out_place = out_count - 2'(out_drain);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      skid_valid <= 1'b0;
-      out_step   <= '0;
-      skid_step  <= '0;
-    end else if (srst) begin
-      out_valid  <= 1'b0;
-      skid_valid <= 1'b0;
+      out_count <= '0;
     end else begin
-      if (!out_valid || out_taken) begin
-        if (skid_valid) begin
-          out_step   <= skid_step;
-          skid_valid <= 1'b0;
-          out_valid  <= 1'b1;
-        end else begin
-          out_step  <= new_step;
-          out_valid <= ctx_take;
-        end
-      end else if (ctx_take) begin
-        skid_step  <= new_step;
-        skid_valid <= 1'b1;
-      end
+      out_count <= out_count_next;
     end
   end
 
-  assign enc_step_valid = out_valid;
-  assign enc_step = out_step;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_entry <= '0;
+    end else begin
+      for (int entry = 0; entry < OUT_DEPTH; entry++) begin
+        if (ctx_take && out_place == 2'(entry)) begin
+          out_entry[entry] <= new_step;
+        end else if (out_drain && entry + 1 < OUT_DEPTH) begin
+          out_entry[entry] <= out_entry[entry+1];
+        end
+      end
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -415,8 +449,10 @@ module pfc_sched_enc #(
     enc_step_valid && !enc_step_ready |=> enc_step_valid && $stable(
       enc_step
   ));
-  a_no_take_with_skid :
-  assert property (@(posedge clk) disable iff (assert_off) ctx_take |-> !skid_valid);
+  a_no_take_when_full :
+  assert property (@(posedge clk) disable iff (assert_off) ctx_take |-> out_count != OUT_FULL);
+  a_beat_binds :
+  assert property (@(posedge clk) disable iff (assert_off || srst) beat_valid |-> beat_bound);
   a_plan_matches_counter :
   assert property (@(posedge clk) disable iff (assert_off || srst)
     row_advance |-> ctx_end_phase == row_end_phase);
@@ -428,6 +464,23 @@ module pfc_sched_enc #(
   a_no_beat_in_tail :
   assert property (@(posedge clk) disable iff (assert_off || srst)
     s_info_tready && !drop_now |=> ctx_valid && !ctx.tail && !fill_mode);
+  // Issue rules in the cycle they apply to, against the registered ready
+  logic want_beat_now;
+  logic room_now;
+
+  always_comb begin
+    if (!ctx_take) want_beat_now = ctx_valid ? need_beat : row_valid;
+    else if (ctx.last) want_beat_now = row_valid;
+    else if (ctx.last_data || ctx.tail) want_beat_now = 1'b0;
+    else want_beat_now = !fill_mode && !short_now;
+  end
+  assign room_now = (out_count < 2'd2) || (out_count == 2'd2 && !ctx_take);
+
+  a_ready_ahead :
+  assert property (@(posedge clk) disable iff (assert_off)
+    s_info_tready == (!srst && (drop_now || (want_beat_now && room_now))));
+  a_open_ahead :
+  assert property (@(posedge clk) disable iff (assert_off) open_valid == (!srst && want_beat_now));
   a_single_flag :
   assert property (@(posedge clk) disable iff (assert_off) !(short_now && long_now));
 `endif

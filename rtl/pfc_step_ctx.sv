@@ -28,8 +28,14 @@ module pfc_step_ctx #(
     // Current step
     output logic step_valid,
     output ctx_t step_ctx,
-    input logic step_take,
-    input logic step_cut  // end the frame before the current step, which is not issued
+    input  logic step_take,
+    input  logic step_cut,    // end the frame before the current step, which is not issued
+
+    // Current step as it will be in the next cycle
+    output logic next_valid,
+    output logic next_tail,
+    output logic next_last_data,
+    output logic next_last
 );
 
   localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
@@ -86,6 +92,11 @@ module pfc_step_ctx #(
   logic cur_last_data;
   logic cur_last;
   logic phase_wrap;
+  logic valid_next;
+  logic tail_next;
+  logic data_one_next;
+  logic tail_zero_next;
+  logic tail_one_next;
 
   // LOAD ARITHMETIC
   assign cur_last_data = !cur_tail && data_one;
@@ -144,12 +155,57 @@ module pfc_step_ctx #(
   // STEP COUNTERS
   assign phase_wrap = (cur_phase == cur_last_phase);
 
+  // STEP FLAGS
+  always_comb begin
+    valid_next = cur_valid;
+    tail_next = cur_tail;
+    data_one_next = data_one;
+    tail_zero_next = tail_zero;
+    tail_one_next = tail_one;
+    if (clear) begin
+      valid_next = 1'b0;
+      tail_next  = 1'b0;
+    end else if (start_valid) begin
+      valid_next = 1'b1;
+      tail_next = 1'b0;
+      data_one_next = (load_desc.length == LEN_W'(1));
+      tail_zero_next = (start_tail == '0);
+      tail_one_next = (start_tail == TAIL_W'(1));
+    end else if (cur_valid && step_cut) begin
+      valid_next = 1'b0;
+    end else if (cur_valid && step_take) begin
+      valid_next = !cur_last;
+      if (cur_tail) tail_one_next = (tail_left == TAIL_W'(2));
+      else if (data_one) tail_next = 1'b1;
+      else data_one_next = (data_left == LEN_W'(2));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid <= 1'b0;
+      cur_tail  <= 1'b0;
+      data_one  <= 1'b0;
+      tail_zero <= 1'b1;
+      tail_one  <= 1'b0;
+    end else begin
+      cur_valid <= valid_next;
+      cur_tail  <= tail_next;
+      data_one  <= data_one_next;
+      tail_zero <= tail_zero_next;
+      tail_one  <= tail_one_next;
+    end
+  end
+
+  assign next_valid = valid_next;
+  assign next_tail = tail_next;
+  assign next_last_data = !tail_next && data_one_next;
+  assign next_last = tail_next ? tail_one_next : (data_one_next && tail_zero_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cur_first <= 1'b0;
       cur_fresh <= 1'b0;
-      cur_tail <= 1'b0;
       cur_since <= '0;
       cur_tag <= '0;
       cur_record <= '0;
@@ -161,21 +217,14 @@ module pfc_step_ctx #(
       cur_last_phase <= '0;
       cur_period <= '0;
       data_left <= '0;
-      data_one <= 1'b0;
       tail_left <= '0;
-      tail_zero <= 1'b1;
-      tail_one <= 1'b0;
     end else if (clear) begin
-      cur_valid <= 1'b0;
       cur_first <= 1'b0;
       cur_fresh <= 1'b0;
-      cur_tail  <= 1'b0;
       cur_since <= '0;
     end else if (start_valid) begin
-      cur_valid <= 1'b1;
       cur_first <= 1'b1;
       cur_fresh <= load_fresh;
-      cur_tail  <= 1'b0;
       if (load_fresh || start_broken) begin
         cur_since <= '0;
       end else if (cur_valid && step_take && cur_since != SINCE_MAX) begin
@@ -191,14 +240,8 @@ module pfc_step_ctx #(
       cur_last_phase <= PHASE_W'(load_period_len - 1'b1);
       cur_period <= start_period;
       data_left <= load_desc.length;
-      data_one <= (load_desc.length == LEN_W'(1));
       tail_left <= start_tail;
-      tail_zero <= (start_tail == '0);
-      tail_one <= (start_tail == TAIL_W'(1));
-    end else if (cur_valid && step_cut) begin
-      cur_valid <= 1'b0;
-    end else if (cur_valid && step_take) begin
-      cur_valid <= !cur_last;
+    end else if (cur_valid && step_take && !step_cut) begin
       cur_first <= 1'b0;
       cur_fresh <= 1'b0;
       if (cur_since != SINCE_MAX) begin
@@ -209,12 +252,8 @@ module pfc_step_ctx #(
       cur_period <= phase_wrap ? cur_period + 1'b1 : cur_period;
       if (cur_tail) begin
         tail_left <= tail_left - 1'b1;
-        tail_one  <= (tail_left == TAIL_W'(2));
-      end else if (data_one) begin
-        cur_tail <= 1'b1;
-      end else begin
+      end else if (!data_one) begin
         data_left <= data_left - 1'b1;
-        data_one  <= (data_left == LEN_W'(2));
       end
     end
   end

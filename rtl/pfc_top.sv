@@ -90,6 +90,7 @@ module pfc_top #(
   logic [7:0] enc_cmpl_free;
   logic [7:0] dec_cmpl_free;
   logic enc_srst;
+  logic enc_srst_next;
   logic dec_srst;
   logic [PROC_W-1:0] dec_active;
   logic [pfc_pkg::OFS_W-1:0] dec_offset;
@@ -274,6 +275,7 @@ module pfc_top #(
       .slot_locked(slot_locked),
       .slot_generation(slot_generation),
       .enc_srst(enc_srst),
+      .enc_srst_next(enc_srst_next),
       .dec_srst(dec_srst),
       .dec_active(dec_active),
       .dec_offset(dec_offset),
@@ -336,6 +338,7 @@ module pfc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .enc_srst(enc_srst),
+      .enc_srst_next(enc_srst_next),
       .dec_srst(dec_srst),
       .dec_cfg_active(dec_active),
       .dec_cfg_offset(dec_offset),

@@ -75,6 +75,7 @@ module tb_pfc_sched #(
 
   // DUT SIGNALS
   logic enc_srst;
+  logic enc_srst_next;
   logic dec_srst;
   logic [PROC_W-1:0] dec_cfg_active;
   logic [OFS_W-1:0] dec_cfg_offset;
@@ -133,6 +134,7 @@ module tb_pfc_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .enc_srst(enc_srst),
+      .enc_srst_next(enc_srst_next),
       .dec_srst(dec_srst),
       .dec_cfg_active(dec_cfg_active),
       .dec_cfg_offset(dec_cfg_offset),
@@ -293,6 +295,7 @@ module tb_pfc_sched #(
   int head_pct;  // decoder head taken as bound, a quarter of that again as lost
   bit burst_mode;
   int srst_left[2];
+  int srst_pending[2];  // length of a soft reset that starts in the next cycle
   int slot_down_left[2];
   int enc_steps_seen;
   int dec_done_seen;
@@ -645,7 +648,9 @@ module tb_pfc_sched #(
       end
       expect_beat_step = 0;
     end
-    if (srst_left[0] > 0 && cycle > 0 && (s_info_tready || enc_step_valid)) begin
+    // The soft reset driven last is still applied here, while TREADY already
+    // belongs to the cycle that enc_srst_next announced.
+    if (cycle > 0 && ((srst_left[0] > 0 && enc_step_valid) || (enc_srst_next && s_info_tready))) begin
       fail("encoder path active during soft reset");
     end
     if (dec_head_valid) begin
@@ -917,13 +922,18 @@ module tb_pfc_sched #(
     for (int path = 0; path < 2; path++) begin
       if (srst_left[path] > 0) begin
         srst_left[path]--;
-      end else if (!burst_mode && $urandom_range(0, 1999) == 0) begin
-        srst_left[path] = $urandom_range(1, 4);
+      end else if (srst_pending[path] > 0) begin
+        srst_left[path] = srst_pending[path];
+        srst_pending[path] = 0;
         srst_count++;
         abort_path(1'(path));
+      end else if (!burst_mode && $urandom_range(0, 1999) == 0) begin
+        srst_pending[path] = $urandom_range(1, 4);
       end
     end
+    // The encoder path registers its TREADY, so it sees its soft reset one cycle ahead.
     enc_srst = (srst_left[0] > 0);
+    enc_srst_next = (srst_left[0] > 1) || (srst_pending[0] > 0);
     dec_srst = (srst_left[1] > 0);
 
     // DEC_CFG moves at random, also in the cycle of a push
@@ -996,16 +1006,32 @@ module tb_pfc_sched #(
     end
   end
 
+  // REGISTERED INFO READY
+  // Info TREADY comes from a register, so the inputs driven in a cycle (info
+  // TVALID, the encoder's ready and the soft reset) must not move it.
+  logic ready_held;
+  int ready_checks;
+
+  task automatic check_ready_held();
+    if (s_info_tready !== ready_held) begin
+      fail($sformatf("info TREADY moved from %0b to %0b with the inputs of its cycle", ready_held,
+                     s_info_tready));
+    end
+    ready_checks++;
+  endtask
+
   // SEQUENCE
   task automatic run_cycle_sampled();
     @(negedge clk);
     check_outputs();
+    ready_held = s_info_tready;
     drive_resets_and_slots();
     drive_host();
     drive_encoder_side();
     drive_decoder_side();
     drive_len_mod();
     #1;
+    check_ready_held();
   endtask
 
   task automatic run_cycle();
@@ -1027,6 +1053,7 @@ module tb_pfc_sched #(
     slot_period[1] = 7;
     slot_valid = 2'b11;
     enc_srst = 0;
+    enc_srst_next = 0;
     dec_srst = 0;
     dec_cfg_active = PROC_W'(CFG.num_proc);
     dec_cfg_offset = OFS_W'(1);
@@ -1151,6 +1178,7 @@ module tb_pfc_sched #(
         enc_frames.size(), dec_frames.size(), enc_steps_seen, refusals_seen, mod_checked);
     $display("tb_pfc_sched: %0d short, %0d long, %0d lost, %0d aborted, %0d soft resets",
              exp_enc_short, exp_enc_long, exp_dec_lost, aborted_count(), srst_count);
+    $display("tb_pfc_sched: info TREADY held against its inputs in %0d cycles", ready_checks);
     $display("PASS tb_pfc_sched");
     $finish;
   end
