@@ -40,6 +40,16 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang --ignore-assertions -f $(RTL_F) --top $$top; hierarchy -top $$top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
 	    > /dev/null || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
 	done
+	@echo "elab: port cones pfc_top_layout"
+	@yosys -q -l $(BUILD)/elab/port_cones.log -p "read_slang --ignore-assertions -f $(RTL_F) --top pfc_top_layout; hierarchy -top pfc_top_layout; proc; flatten; opt_clean; $(PORT_CONE_CHECKS)" \
+	  > /dev/null || { tail -20 $(BUILD)/elab/port_cones.log; exit 1; }
+
+# Encoder-path stream outputs must come straight from flops. The nets are
+# taken before the static test-path muxes of pfc_bist, which follow them up to
+# the ports. Each net must exist, so a renamed net fails the check.
+REGISTERED_NETS := tx_info_tready tx_coded_tvalid tx_coded_tlast tx_coded_tdata tx_coded_tuser
+FLOP_TYPES := \$$dff,\$$adff,\$$aldff,\$$dffsr,\$$dffe,\$$adffe,\$$aldffe,\$$dffsre,\$$sdff,\$$sdffe,\$$sdffce
+PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_top.$(net); select -assert-none w:u_top.$(net) %ci*:-$(FLOP_TYPES) t:* %i;)
 
 # UNIT TESTS
 unit:

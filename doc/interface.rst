@@ -262,7 +262,9 @@ punctured. Frames follow each other with no padding, so a frame can start
 in half 1. Only the last beat before the encoder runs out of steps may be
 partial, and then only half 0 is valid. A beat is sent as soon as both
 halves are filled, and a half-filled beat is flushed in a cycle in which no
-next step is ready.
+next step is ready. This holds during a stall on coded out as well. A half
+beat flushed in a stall waits behind the stalled beat, and a step that
+arrives later in the stall starts the next beat.
 
 On LLR in, an LLR is 6-bit two's complement, positive meaning that the bit
 is more likely 0. The value -32 is saturated to -31.

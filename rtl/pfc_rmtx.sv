@@ -7,6 +7,7 @@ module pfc_rmtx #(
     input logic clk,
     input logic rst_n,
     input logic srst,
+    input logic srst_next, // srst in the next cycle
 
     // Coded steps from the encoder
     input  logic       in_valid,
@@ -82,6 +83,7 @@ module pfc_rmtx #(
   half_t hold_half;
   logic  beat_valid;
   logic  beat_partial;
+  logic  beat_tlast;
   half_t beat_low;
   half_t beat_high;
   logic  skid_valid;  // beat packed while coded out stalled
@@ -98,13 +100,13 @@ module pfc_rmtx #(
   half_t next_high;
 
   // HANDSHAKES
-  // Steps are taken on the skid flag alone, so coded TREADY stops at the beat
-  // registers. A half-filled beat is flushed only straight onto the port, so
-  // that a step arriving during a stall still fills it.
+  // Steps are taken and half beats flushed on the skid flag alone, so coded
+  // TREADY reaches only the port and skid registers. A half beat flushed during
+  // a stall waits in the skid entry.
   assign beat_free = !beat_valid || m_coded_tready;
   assign in_ready = !srst && !skid_valid;
   assign take = in_valid && in_ready;
-  assign flush = !srst && !skid_valid && beat_free && !in_valid && hold_valid;
+  assign flush = !srst && !skid_valid && !in_valid && hold_valid;
   assign load_beat = (take && (hold_valid || send_code)) || flush;
   assign beat_taken = m_coded_tvalid && m_coded_tready;
 
@@ -131,7 +133,8 @@ module pfc_rmtx #(
     end else begin
       if (take) hold_valid <= hold_valid ? send_code : !send_code;
       else if (flush) hold_valid <= 1'b0;
-      if (beat_free) beat_valid <= load_beat || skid_valid;
+      if (srst_next) beat_valid <= 1'b0;
+      else if (beat_free) beat_valid <= load_beat || skid_valid;
       if (beat_free) skid_valid <= 1'b0;
       else if (load_beat) skid_valid <= 1'b1;
     end
@@ -147,14 +150,17 @@ module pfc_rmtx #(
       beat_low <= '0;
       beat_high <= '0;
       beat_partial <= 1'b0;
+      beat_tlast <= 1'b0;
     end else if (beat_free && load_beat) begin
       beat_low <= next_low;
       beat_high <= next_high;
       beat_partial <= !take;
+      beat_tlast <= next_low.eof || next_high.eof;
     end else if (beat_free && skid_valid) begin
       beat_low <= skid_low;
       beat_high <= skid_high;
       beat_partial <= skid_partial;
+      beat_tlast <= skid_low.eof || skid_high.eof;
     end
   end
 
@@ -167,9 +173,11 @@ module pfc_rmtx #(
   end
 
   // CODED OUT
-  assign m_coded_tvalid = beat_valid && !srst;
+  // Every port output is a register output. The soft reset is seen a cycle
+  // ahead so that TVALID is already low in its first cycle.
+  assign m_coded_tvalid = beat_valid;
   assign m_coded_tdata  = {beat_high.data, beat_low.data};
-  assign m_coded_tlast  = beat_low.eof || beat_high.eof;
+  assign m_coded_tlast  = beat_tlast;
 
   always_comb begin
     m_coded_tuser = '0;
@@ -297,9 +305,14 @@ module pfc_rmtx #(
   else $error("pfc_rmtx: skid entry ahead of the port beat");
 
   a_flush_when_idle :
-  assert property (@(posedge clk) disable iff (assert_off_srst)
+  assert property (@(posedge clk) disable iff (assert_off_srst || srst_next)
       hold_valid && beat_free && !skid_valid && !in_valid |=> m_coded_tvalid && m_coded_tuser[0])
   else $error("pfc_rmtx: half-filled beat not flushed while idle");
+
+  a_flush_in_stall :
+  assert property (@(posedge clk) disable iff (assert_off_srst)
+      hold_valid && !skid_valid && !in_valid |=> !hold_valid)
+  else $error("pfc_rmtx: half-filled beat held back with no next step");
 
   a_tlast_is_eof :
   assert property (@(posedge clk) disable iff (assert_off)

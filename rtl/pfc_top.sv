@@ -423,6 +423,7 @@ module pfc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .srst(enc_srst),
+      .srst_next(enc_srst_next),
       .in_valid(code_step_valid),
       .in_ready(code_step_ready),
       .in_step(code_step),

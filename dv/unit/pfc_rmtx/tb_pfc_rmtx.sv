@@ -29,6 +29,7 @@ module tb_pfc_rmtx;
   logic                      clk;
   logic                      rst_n = 1'b0;
   logic                      srst = 1'b0;
+  logic                      srst_next = 1'b0;
   logic                      in_valid = 1'b0;
   logic                      in_ready;
   code_step_t                in_step;
@@ -48,6 +49,7 @@ module tb_pfc_rmtx;
       .clk(clk),
       .rst_n(rst_n),
       .srst(srst),
+      .srst_next(srst_next),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_step(in_step),
@@ -256,8 +258,7 @@ module tb_pfc_rmtx;
       void'(pending.pop_front());
       model_step(in_step, cycle);
       steps_sent++;
-    end else if (rst_n && !srst && !in_valid && model_hold_valid && packer_free
-                 && (!m_coded_tvalid || m_coded_tready)) begin
+    end else if (rst_n && !srst && !in_valid && model_hold_valid && packer_free) begin
       expected_beat.push_back(make_beat(model_hold, half_t'(0), 1'b1, cycle));
       model_hold_valid = 1'b0;
     end
@@ -387,10 +388,17 @@ module tb_pfc_rmtx;
 
   // Soft or hard reset under traffic, then a step offered in the first cycle after it
   task automatic path_reset(int hold, bit hard);
-    if (hard) rst_n <= 1'b0;
-    else srst <= 1'b1;
+    // The soft reset is announced one cycle ahead, as pfc_regs does.
+    if (hard) begin
+      rst_n <= 1'b0;
+    end else begin
+      srst_next <= 1'b1;
+      run_cycle();
+      srst <= 1'b1;
+    end
     in_valid <= 1'b0;
-    repeat (hold) begin
+    for (int left = hold; left > 0; left--) begin
+      if (left == 1) srst_next <= 1'b0;
       run_cycle();
       pending.delete();
     end
