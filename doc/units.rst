@@ -24,7 +24,11 @@ pfc_regs to pfc_sched
   ``desc_push`` (``desc_t``) for one cycle; ``desc_push_ok`` answers in the
   same cycle. ``cmpl_pop_valid`` and ``cmpl_pop_path`` pop a record. The
   scheduler shows each path's head record (``cmpl_t``), its ready flag and
-  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS.
+  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS. Besides ``enc_srst``,
+  pfc_regs gives ``enc_srst_next``, the value ENC_SRST will have in the next
+  cycle. pfc_sched_enc and pfc_rmtx need it because info TREADY and coded
+  TVALID are register outputs that must already be low in the first cycle
+  of the soft reset.
 
 pfc_regs to pfc_tbl
   ``tbl_wr_valid``, ``tbl_wr_slot``, ``tbl_wr_index``, ``tbl_wr_data`` and
