@@ -153,3 +153,20 @@ is never written, so a row write never meets a read of the same row that
 is used. The host copy forwards a word written at the edge at which it is
 read. The table words have no reset: ``rst_n`` clears the valid bits and
 the generations and leaves the words as they were.
+
+Completion-queue storage
+------------------------
+
+Each completion queue keeps its tags, status words and entry flags in
+flops, and the step count (with the corrected and unsatisfied counts on the
+decoder path) in a ``pfc_ram_1r1w`` of cmpl_depth words. The counts are
+stored at the widths a frame can reach. The step count has 25 bits (2^24 - 1
+data and 511 tail steps). The corrected count has log2(2L) bits more and the
+unsatisfied count log2(L) bits more, because a step carries two received
+bits and one check per lane. A reserve, a drop or an abort writes
+no word and clears the entry's flag instead, and a flagless entry reads as
+zero counts. The RAM has one write port. The encoder writes its count with
+the last-data note and the decoder with the completion, so the two never
+meet in one queue. The read address is the head index of the next cycle,
+and a word written to the head entry as it is read is forwarded from a
+register.

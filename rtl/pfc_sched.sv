@@ -207,7 +207,8 @@ module pfc_sched #(
   end
 
   pfc_cmpl_q #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .DEC_COUNTS(1'b0)
   ) u_enc_cmpl_q (
       .clk(clk),
       .rst_n(rst_n),

@@ -280,28 +280,28 @@ module pfc_sched_enc #(
   end
 
   // STEP ISSUE
-  assign issue_ok      = ctx_valid && (out_count != OUT_FULL) && !srst;
-  assign need_beat     = !ctx.tail && !fill_mode;
-  assign beat_bound    = issue_ok && need_beat && beat_valid;
-  assign ctx_take      = issue_ok && (!need_beat || beat_valid);
+  assign issue_ok = ctx_valid && (out_count != OUT_FULL) && !srst;
+  assign need_beat = !ctx.tail && !fill_mode;
+  assign beat_bound = issue_ok && need_beat && beat_valid;
+  assign ctx_take = issue_ok && (!need_beat || beat_valid);
 
-  assign short_now     = beat_bound && beat_last && !ctx.last_data;
-  assign long_now      = beat_bound && !beat_last && ctx.last_data;
+  assign short_now = beat_bound && beat_last && !ctx.last_data;
+  assign long_now = beat_bound && !beat_last && ctx.last_data;
   assign last_data_now = ctx_take && !ctx.tail && ctx.last_data;
-  assign frame_start   = ctx_take && ctx.first;
+  assign frame_start = ctx_take && ctx.first;
 
   // OPEN FRAME
   // The open frame describes the step that a beat taken in this cycle binds to, which is
   // issued a cycle later, so the PRBS source can set TLAST and the seed ahead of the bind.
-  assign open_row      = ctx_take ? ctx.last : !ctx_valid;
-  assign open_valid    = open_ready;
-  assign open_first    = open_row || (!ctx_take && ctx.first);
-  assign open_tag      = open_row ? row_desc.tag : ctx.tag;
-  assign open_last     = step_next_last_data;
-  assign open_drop     = drop_mode && !srst;
+  assign open_row = ctx_take ? ctx.last : !ctx_valid;
+  assign open_valid = open_ready;
+  assign open_first = open_row || (!ctx_take && ctx.first);
+  assign open_tag = open_row ? row_desc.tag : ctx.tag;
+  assign open_last = step_next_last_data;
+  assign open_drop = drop_mode && !srst;
 
-  assign drop_now      = drop_mode || long_now;
-  assign beat          = s_info_tvalid && info_ready;
+  assign drop_now = drop_mode || long_now;
+  assign beat = s_info_tvalid && info_ready;
 
   always_comb begin
     new_step = '0;

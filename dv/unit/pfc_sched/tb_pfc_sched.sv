@@ -31,6 +31,11 @@ module tb_pfc_sched #(
   localparam int unsigned PROC_W = pfc_types#(CFG)::PROC_W;
   localparam int unsigned BURST_FRAMES = CFG.enc_desc_depth;
   localparam int unsigned MOD_LATENCY = 6;
+  // Largest counts of a frame: 2^24 - 1 data and 511 tail steps, two received
+  // bits and one check per lane and step
+  localparam int unsigned STEPS_W = pfc_pkg::LEN_W + 1;
+  localparam int unsigned CORRECTED_W = STEPS_W + $clog2(2 * LANES);
+  localparam int unsigned UNSAT_W = STEPS_W + $clog2(LANES);
 
   // MODEL RECORDS
   typedef struct {
@@ -905,9 +910,9 @@ module tb_pfc_sched #(
       dec_frame_done = 1;
       dec_frame_record = dec_frames[seq].record;
       dec_frame_status = st;
-      dec_frame_steps = $urandom;
-      dec_frame_corrected = $urandom;
-      dec_frame_unsat = $urandom;
+      dec_frame_steps = 32'(STEPS_W'($urandom));
+      dec_frame_corrected = 32'(CORRECTED_W'($urandom));
+      dec_frame_unsat = 32'(UNSAT_W'($urandom));
       dec_frames[seq].dec_status = st;
       dec_frames[seq].steps = dec_frame_steps;
       dec_frames[seq].corrected = dec_frame_corrected;
