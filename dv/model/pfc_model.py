@@ -964,7 +964,9 @@ class DecFrame:
     pending: DecStep = None
     end_cycle: int = None
     short: bool = False
+    long: bool = False
     overflow: bool = False
+    overflow_step: DecStep = None  # first data step the full output FIFO dropped
     err_last: bool = False   # the last data beat carries TLAST and err
     close_slot: int = None   # slot of a late close notice
     close_rides: bool = False     # the notice rides on the next frame's first step
@@ -1058,8 +1060,9 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
+        # A record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
         for record in self.records:
-            if record.done_cycle is None or record.done_cycle > cycle:
+            if record.done_cycle is None or record.done_cycle >= cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
@@ -1189,7 +1192,10 @@ class DecoderPath:
         if not frame.steps:
             # A frame with no complete step takes a slot as if the ending beat completed a step.
             self._settle_close()
-            frame.empty_slot = self._next_slot(cycle, frame.floor)
+            floor = frame.floor
+            if self.desc_slot is not None:
+                floor = max(self.desc_slot + TAKE_SPACING, floor if floor is not None else 0)
+            frame.empty_slot = self._next_slot(cycle, floor)
             self.desc_slot = self.last_slot = frame.empty_slot
             if pending is not None:
                 pending.hold = frame.empty_slot
@@ -1256,6 +1262,7 @@ class DecoderPath:
             if eof:
                 self._end_frame(cycle, False)
             else:
+                frame.long = True
                 frame.record.status |= ST_LONG
                 self._end_frame(cycle, False)
                 self.state = "excess"
@@ -1392,6 +1399,7 @@ class DecoderPath:
 
         for frame in self.frames:
             frame.overflow = False
+            frame.overflow_step = None
             frame.close_write = None
             frame.open = False  # data beats written and no TLAST yet
 
@@ -1424,6 +1432,7 @@ class DecoderPath:
                 continue
             if held(write) >= depth - 1:
                 frame.overflow = True
+                frame.overflow_step = step
                 if frame.open:
                     closes.append((frame, write))
                     flush(write)
@@ -1446,6 +1455,22 @@ class DecoderPath:
             kept.append(beat)
         return kept
 
+    def _flushed(self, start, when):
+        """A reset between `start` and `when` flushes what was found at `start` before it counts."""
+        return any(start <= cut < when for cut, _ in self.cuts)
+
+    @staticmethod
+    def _ending(frame):
+        """(cycle found, slot) of the step, empty frame or close notice that ends a frame, None while open."""
+        if frame.end_cycle is None:
+            return None
+        if not frame.steps:
+            return frame.end_cycle, frame.empty_slot
+        if frame.close_slot is not None:
+            return frame.end_cycle, frame.close_slot
+        last = frame.steps[-1]
+        return last.arrival, last.slot
+
     def finish(self, checker):
         cfg = self.cfg
         for frame in self.frames:
@@ -1454,15 +1479,23 @@ class DecoderPath:
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
 
-        # A gap counts when the step after it enters the head, so a reset before that drops it.
+        # Counter events count when their step reaches the head or the FIFO write, unless a reset flushes it first.
+        latency = HEAD + cfg.dec_latency
         entered = []
         for step in self.gaps:
-            when = step.slot + HEAD
-            if any(step.arrival <= cut < when for cut, _ in self.cuts):
-                continue
-            entered.append(step)
-            checker.regs.event_at(when, CNT_UNDERRUN)
+            if not self._flushed(step.arrival, step.slot + HEAD):
+                entered.append(step)
+                checker.regs.event_at(step.slot + HEAD, CNT_UNDERRUN)
         self.gaps = entered
+        for frame in self.frames:
+            ending = self._ending(frame)
+            if ending is not None and (frame.short or frame.long):
+                found, slot = ending
+                if not self._flushed(found, slot + HEAD):
+                    checker.regs.event_at(slot + HEAD, CNT_DEC_SHORT if frame.short else CNT_DEC_LONG)
+            step = frame.overflow_step
+            if step is not None and not self._flushed(step.arrival, step.slot + latency):
+                checker.regs.event_at(step.slot + latency, CNT_OFIFO_OVF)
 
         # records and their counter events
         for frame in self.frames:
@@ -1480,9 +1513,6 @@ class DecoderPath:
                 record.done_late = max(late, frame.close_write + 2)
             done = record.done_cycle
             checker.regs.event_at(done, CNT_DEC_FRAMES)
-            for bit, counter in ((ST_SHORT, CNT_DEC_SHORT), (ST_LONG, CNT_DEC_LONG), (ST_OFIFO, CNT_OFIFO_OVF)):
-                if record.status & bit:
-                    checker.regs.event_at(done, counter)
             checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
             checker.regs.event_at(done, CNT_UNSAT, record.unsat)
 
