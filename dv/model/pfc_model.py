@@ -103,6 +103,12 @@ def read_spec_timing(path=SPEC_PATH):
     # The packing allowance of the slot rule, absent (0) in specifications without nominal slots
     allowance = re.search(r"P = (\d+) is the packing\s+allowance", text)
     timing["P"] = int(allowance.group(1)) if allowance else 0
+
+    # Variants of the slot rule, told apart by their wording
+    flat = " ".join(text.split())
+    timing["place"] = "p(k) = a(k) - 1" in flat
+    timing["consecutive_takes"] = "takes can follow each other in consecutive slots" in flat
+    timing["lost_from_beat"] = "starting no earlier than slot c" in flat
     return timing
 
 
@@ -116,7 +122,9 @@ D_OUT = SPEC_TIMING["D_OUT"]
 LAT_ENC = SPEC_TIMING["LAT_ENC"]
 ALLOW = SPEC_TIMING["P"]
 HEAD = D_RX - ALLOW         # slot to head entry
-TAKE_SPACING = 2 if ALLOW else 1  # slots between two descriptor takes
+TAKE_SPACING = 2 if ALLOW and not SPEC_TIMING["consecutive_takes"] else 1  # slots between two takes
+LOST_START = 0 if SPEC_TIMING["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
+PLACE = SPEC_TIMING["place"]  # a run start counts from the step's place in the stream, not its arrival
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -1159,8 +1167,9 @@ class DecoderPath:
             self._advance(head.desc)
             self._break()
 
-            # one comparison per slot, the first no earlier than the slot before the beat
-            slot = cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot + TAKE_SPACING)
+            # lost comparisons in order, the first at or just before the beat
+            earliest = cycle - LOST_START
+            slot = earliest if self.desc_slot is None else max(earliest, self.desc_slot + TAKE_SPACING)
             self.desc_slot = slot
             self.floor = slot + TAKE_SPACING
             head.status = ST_LOST | (head.status & ST_TERMINATED)
@@ -1214,12 +1223,13 @@ class DecoderPath:
         self.frame = None
         self.state = "drop"
 
-    def _complete(self, cycle, step):
+    def _complete(self, cycle, step, half):
         frame = self.frame
         chain = self.chain
         step.arrival = cycle
+        place = cycle - 1 if PLACE and half == 0 else cycle
         if ALLOW and (chain["segment"] is None or self.last_nominal is None):
-            step.nominal = cycle + ALLOW if self.last_nominal is None else max(cycle + ALLOW, self.last_nominal + 1)
+            step.nominal = place + ALLOW if self.last_nominal is None else max(place + ALLOW, self.last_nominal + 1)
         elif ALLOW:
             step.nominal = self.last_nominal + 1
         else:
@@ -1240,7 +1250,7 @@ class DecoderPath:
         segment.steps.append(step)
         frame.steps.append(step)
 
-    def _half(self, cycle, values, marker, eof):
+    def _half(self, cycle, values, marker, eof, half):
         """One half of a bound frame; returns the step it belongs to."""
         frame = self.frame
         desc = frame.desc
@@ -1253,11 +1263,11 @@ class DecoderPath:
                 frame.pending = step
             else:
                 step.llr_v = np.zeros_like(values)
-                self._complete(cycle, step)
+                self._complete(cycle, step, half)
         else:
             step.llr_v = values
             frame.pending = None
-            self._complete(cycle, step)
+            self._complete(cycle, step, half)
         if frame.pending is None and len(frame.steps) == frame.expected:
             if eof:
                 self._end_frame(cycle, False)
@@ -1301,7 +1311,7 @@ class DecoderPath:
                     self._end_frame(cycle, True)
                 self._bind(cycle, user["tag"][h])
             if self.state == "frame":
-                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h])
+                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h], h)
                 if not carried or carried[-1] is not step:
                     carried.append(step)
                 continue
