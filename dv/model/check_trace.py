@@ -457,13 +457,20 @@ class Checker:
                     self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
 
     def full_rate(self):
-        """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs."""
+        """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.
+
+        With +BURSTS=1 the line-rate traffic comes in bursts, so a step must take the slot right after the
+        previous step only when its last LLR was in by then. +LOST=n expects exactly n lost descriptors.
+        """
+        bursts = self.plus.get("BURSTS") == "1"
+        lost = int(self.plus.get("LOST", "0"))
         if self.dec.gaps:
             self.fail(0, f"UNDERRUN events at full line rate (first before {self.describe_step(self.dec.gaps[0])})", 0,
                       len(self.dec.gaps))
-        for counter, name in ((pm.CNT_OVERRUN, "OVERRUN"), (pm.CNT_NO_DESC, "NO_DESC"), (pm.CNT_DEC_LOST, "DEC_LOST")):
-            if self.totals[counter]:
-                self.fail(0, f"{name} events at full line rate", 0, self.totals[counter])
+        for counter, name, allowed in ((pm.CNT_OVERRUN, "OVERRUN", 0), (pm.CNT_NO_DESC, "NO_DESC", 0),
+                                       (pm.CNT_DEC_LOST, "DEC_LOST", lost)):
+            if self.totals[counter] != allowed:
+                self.fail(0, f"{name} events at full line rate", allowed, self.totals[counter])
         for frame in self.dec.frames:
             if frame.record.status & pm.ST_ERRORS:
                 self.fail(frame.record.done_cycle, f"record of frame tag {frame.desc.tag:04x} at full line rate",
@@ -478,7 +485,7 @@ class Checker:
         # steps enter the decoder one per cycle across frame boundaries
         steps = sorted((step for frame in self.dec.frames for step in frame.steps), key=lambda step: step.slot)
         for before, after in zip(steps, steps[1:]):
-            if after.slot != before.slot + 1:
+            if after.slot != before.slot + 1 and not (bursts and after.arrival > before.slot + 1):
                 self.fail(after.slot + pm.HEAD, f"decoder entry of {self.describe_step(after)}",
                           f"slot {before.slot + 1}, right after {self.describe_step(before)}", f"slot {after.slot}")
 

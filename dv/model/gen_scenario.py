@@ -1124,6 +1124,34 @@ def full_rate(cfg, seed, name):
     return sc
 
 
+def dec_one_step(cfg, seed, name):
+    """One-step frames back to back at line rate through every rate, with lost descriptors before frames of
+    another rate."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    setup(sc)
+    depth = cfg.dec_desc_depth
+    groups = []
+    rate = 0
+    for index in range(6):
+        group = []
+        for i in range(depth):
+            group.append({"length": 1, "slot": index % 2, "rate": rate % 4, "term": int(i == depth - 1)})
+            rate += 1
+        groups.append(group)
+        rate += 1
+    groups[2][3]["fate"] = "lost"
+    groups[4][1]["fate"] = "lost"
+    groups[5][6]["fate"] = "lost"
+    stream = LlrStream(sc)
+    start = segmented(sc, stream, groups, cfg.dec_latency + 600)
+    beats = stream.write(noisy(sc, 0.6), start)
+    counts, _ = preview(sc, stream, beats)
+    assert counts.get(pm.CNT_DEC_LOST) == 3 and not counts.get(pm.CNT_NO_DESC), counts
+    finish(sc)
+    sc.args.extend(["+THROUGHPUT=1", "+BURSTS=1", "+LOST=3"])
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -1335,6 +1363,8 @@ def build_list():
         ("small_enc_nodesc_reset", SMALL, "enc", lambda n: enc_nodesc_reset(SMALL, 59, n)),
         ("small_tables_traffic", SMALL, "dec", lambda n: tables_traffic(SMALL, 60, n)),
         ("small_full_rate", SMALL, "dec", lambda n: full_rate(SMALL, 61, n)),
+        ("small_dec_one_step", SMALL, "dec", lambda n: dec_one_step(SMALL, 65, n)),
+        ("dec_one_step", DEFAULT, "dec", lambda n: dec_one_step(DEFAULT, 66, n)),
         ("lanes1_dec_loopback", lanes1, "dec", lambda n: dec_loopback(lanes1, 62, n, 14, 80, 700)),
         ("lanes1_dec_binding", lanes1, "dec", lambda n: dec_binding(lanes1, 63, n)),
         ("m64_dec_loopback", m64, "dec", lambda n: dec_loopback(m64, 64, n, 10, 320, 700)),
