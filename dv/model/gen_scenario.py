@@ -390,6 +390,8 @@ def preview(sc, stream, beats):
     counts = {}
     for when, counter, amount in dec.events:
         counts[counter] = counts.get(counter, 0) + amount
+    if dec.nodesc:
+        counts[pm.CNT_NO_DESC] = len(dec.nodesc)
     stats = {frame.desc.tag: (frame.record.status, *dec.statistics(frame)) for frame in dec.frames}
     return counts, stats
 

@@ -682,8 +682,9 @@ class EventLog:
         self.events = []
         self.clears = []
 
-    def add(self, cycle, amount=1):
-        self.events.append((cycle, amount))
+    def add(self, cycle, amount=1, latest=None):
+        """An event in `cycle`, or in any cycle up to `latest` when its timing is not defined."""
+        self.events.append((cycle, amount, cycle if latest is None else latest))
 
     def clear(self, cycle):
         self.clears.append(cycle)
@@ -691,8 +692,8 @@ class EventLog:
     def window(self, cycle, slack):
         """Possible values at a read in `cycle`: (low, high)."""
         base = max([c for c in self.clears if c < cycle], default=-1)
-        low = sum(a for c, a in self.events if base < c <= cycle - slack)
-        high = sum(a for c, a in self.events if base - slack < c <= cycle)
+        low = sum(a for c, a, last in self.events if base < c and last <= cycle - slack)
+        high = sum(a for c, a, _ in self.events if base - slack < c <= cycle)
         return low, high
 
 
@@ -728,13 +729,13 @@ class Registers:
         if counter < IRQ_W:
             self.irq[counter].add(cycle, 1)
 
-    def event_at(self, cycle, counter, amount=1):
+    def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
         # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
-        counters[counter].add(cycle, amount)
+        counters[counter].add(cycle, amount, latest)
         if counter < IRQ_W:
-            irq[counter].add(cycle, 1)
+            irq[counter].add(cycle, 1, latest)
 
     # slot lock
     def slot_busy(self, slot, cycle, slack=4):
@@ -991,6 +992,7 @@ class DecoderPath:
         self.records_seen = []
         self.expected = []
         self.gaps = []     # first steps after every underrun gap
+        self.nodesc = []   # (cycle, decided by) of every beat dropped for want of a descriptor
         self._clear()
         self.rst_low = False
 
@@ -1287,6 +1289,16 @@ class DecoderPath:
             self.held.pop(0)
         return sum(1 for c, _ in self.held if c < cycle)
 
+    def _release(self, cycle):
+        """First cycle in which no beat ahead of a new beat is held, when the input decides on it."""
+        release = cycle
+        for _, steps in self.held:
+            for step in steps:
+                last = step.slot if step.slot is not None and step.slot >= 0 else step.hold
+                if last is not None:
+                    release = max(release, last + 1)
+        return release
+
     def llr(self, cycle, tdata, tuser, tlast):
         if self.rst_low or self.in_reset or cycle <= self.release:
             return
@@ -1320,7 +1332,7 @@ class DecoderPath:
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
         if dropped:
-            self.event(cycle, CNT_NO_DESC)
+            self.nodesc.append((cycle, self._release(cycle)))
 
         # beats with no step and no frame start are discarded, never held
         if carried or starts:
@@ -1497,6 +1509,14 @@ class DecoderPath:
                 entered.append(step)
                 checker.regs.event_at(step.slot + HEAD, CNT_UNDERRUN)
         self.gaps = entered
+
+        # A beat dropped for want of a descriptor counts once the input decides on it, which it does only after
+        # the beats ahead of it have left the buffer, so a reset before that flushes it uncounted.
+        for cycle, decided in self.nodesc:
+            if not self._flushed(cycle, decided):
+                checker.regs.event_at(cycle, CNT_NO_DESC, latest=decided)
+                checker.totals[CNT_NO_DESC] += 1
+
         for frame in self.frames:
             ending = self._ending(frame)
             if ending is not None and (frame.short or frame.long):
