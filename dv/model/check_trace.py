@@ -285,14 +285,19 @@ class Checker:
         # latency of a beat completed by an information step
         if last_half.info_cycle is not None:
             start = last_half.info_cycle
-            if not any(c in self.coded_low for c in range(start, cycle)):
+            if not any(c in self.coded_low for c in range(start - pm.READY_AHEAD, cycle)):
                 self.latency_checked += 1
                 expected = pm.LAT_ENC + (1 if user["partial"] else 0)
                 if cycle - start != expected:
                     self.fail(cycle, f"encoder latency from the info beat at {start}", expected, cycle - start)
 
         # flush only when the next step is not ready
-        if user["partial"] and self.enc.halves:
+        stalled = False
+        if pm.FLUSH_IN_STALL:
+            # A half beat flushed during a stall waits behind the stalled beat, so its flush cycle is not seen.
+            start = last_half.info_cycle - 1 if last_half.info_cycle is not None else cycle - 16
+            stalled = any(c in self.coded_low for c in range(start, cycle))
+        if user["partial"] and self.enc.halves and not stalled:
             shown = cycle
             while shown - 1 in self.cstall:
                 shown -= 1

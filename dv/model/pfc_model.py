@@ -109,6 +109,10 @@ def read_spec_timing(path=SPEC_PATH):
     timing["place"] = "p(k) = a(k) - 1" in flat
     timing["consecutive_takes"] = "takes can follow each other in consecutive slots" in flat
     timing["lost_from_beat"] = "starting no earlier than slot c" in flat
+
+    # Encoder port variants with a registered info TREADY and half beats flushed during a stall
+    timing["ready_ahead"] = "high since the cycle before that handshake" in flat
+    timing["flush_in_stall"] = "A half beat flushed in a stall waits behind the stalled beat" in flat
     return timing
 
 
@@ -125,6 +129,8 @@ HEAD = D_RX - ALLOW         # slot to head entry
 TAKE_SPACING = 2 if ALLOW and not SPEC_TIMING["consecutive_takes"] else 1  # slots between two takes
 LOST_START = 0 if SPEC_TIMING["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
 PLACE = SPEC_TIMING["place"]  # a run start counts from the step's place in the stream, not its arrival
+READY_AHEAD = int(SPEC_TIMING["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
+FLUSH_IN_STALL = SPEC_TIMING["flush_in_stall"]
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
