@@ -103,21 +103,24 @@ def read_spec_timing(path=SPEC_PATH):
     # The packing allowance of the slot rule, absent (0) in specifications without nominal slots
     allowance = re.search(r"P = (\d+) is the packing\s+allowance", text)
     timing["P"] = int(allowance.group(1)) if allowance else 0
-
-    # Variants of the slot rule, told apart by their wording
-    flat = " ".join(text.split())
-    timing["place"] = "p(k) = a(k) - 1" in flat
-    timing["consecutive_takes"] = "takes can follow each other in consecutive slots" in flat
-    timing["lost_from_beat"] = "starting no earlier than slot c" in flat
-
-    # Encoder port variants with a registered info TREADY and half beats flushed during a stall
-    timing["ready_ahead"] = "high since the cycle before that handshake" in flat
-    timing["flush_in_stall"] = "A half beat flushed in a stall waits behind the stalled beat" in flat
     return timing
+
+
+def read_spec_rules(path=SPEC_PATH):
+    """Variants of the slot rule and of the encoder port, told apart by their wording."""
+    flat = " ".join(open(path).read().split())
+    return {
+        "place": "p(k) = a(k) - 1" in flat,
+        "consecutive_takes": "takes can follow each other in consecutive slots" in flat,
+        "lost_from_beat": "starting no earlier than slot c" in flat,
+        "ready_ahead": "high since the cycle before that handshake" in flat,
+        "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
+    }
 
 
 CONSTS, CFGS = read_package()
 SPEC_TIMING = read_spec_timing()
+SPEC_RULES = read_spec_rules()
 D_RX = SPEC_TIMING["D_RX"]
 L_HEAD = SPEC_TIMING["L_HEAD"]
 P_PROC = SPEC_TIMING["P_PROC"]
@@ -126,11 +129,11 @@ D_OUT = SPEC_TIMING["D_OUT"]
 LAT_ENC = SPEC_TIMING["LAT_ENC"]
 ALLOW = SPEC_TIMING["P"]
 HEAD = D_RX - ALLOW         # slot to head entry
-TAKE_SPACING = 2 if ALLOW and not SPEC_TIMING["consecutive_takes"] else 1  # slots between two takes
-LOST_START = 0 if SPEC_TIMING["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
-PLACE = SPEC_TIMING["place"]  # a run start counts from the step's place in the stream, not its arrival
-READY_AHEAD = int(SPEC_TIMING["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
-FLUSH_IN_STALL = SPEC_TIMING["flush_in_stall"]
+TAKE_SPACING = 2 if ALLOW and not SPEC_RULES["consecutive_takes"] else 1  # slots between two takes
+LOST_START = 0 if SPEC_RULES["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
+PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the stream, not its arrival
+READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
+FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
