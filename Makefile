@@ -40,6 +40,7 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang --ignore-assertions -f $(RTL_F) --top $$top; hierarchy -top $$top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
 	    > /dev/null || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
 	done
+	@echo "elab: yosys descriptor head cone"; yosys -q -l $(BUILD)/elab/head_cone.log syn/head_cone.ys > /dev/null || { tail -20 $(BUILD)/elab/head_cone.log; exit 1; }
 
 # UNIT TESTS
 unit:

@@ -622,8 +622,8 @@ frame start in the slot before the one in which it acts on the result. This
 adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
-  comparisons run in order, starting no earlier than the slot before its
-  beat arrived.
+  comparisons run in order, starting no earlier than slot c, with c the
+  cycle in which the beat holding its frame start is taken.
 - Two descriptors are taken (bound or completed as lost) at least two slots
   apart. A frame start that has no descriptor is dropped without waiting
   for this.

@@ -65,7 +65,8 @@ pfc_sched_enc to pfc_enc to pfc_rmtx
 
 pfc_sched_dec to pfc_rmrx
   The oldest open decoder descriptor (``dec_head_valid``, ``desc_t``, its
-  ``fresh`` flag and the ``active`` and ``offset`` values of its chain).
+  ``fresh`` flag and the ``active`` and ``offset`` values of its chain),
+  driven from registers in pfc_desc_q.
   ``dec_head_bind`` takes it for the frame now starting, and
   ``dec_head_lost`` completes it as lost. pfc_rmrx builds each step's
   ``ctx_t`` with the shared counter ``pfc_step_ctx``.

@@ -65,6 +65,10 @@ module pfc_desc_q #(
   logic [PERIOD_W-1:0] mod_len_periods;
   logic push_accept;
   logic pop_accept;
+  logic [INDEX_W-1:0] head_index_next;
+  logic [COUNT_W-1:0] count_next;
+  logic head_push;  // a push lands on the next head
+  logic head_mod;  // the remainder of the next head comes back
 
   // A popped frame keeps its place until it starts. The host then sees prefetched frames as
   // queued, and the entries held never exceed the depth.
@@ -110,7 +114,7 @@ module pfc_desc_q #(
       if (pop_accept) begin
         head_index <= (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
       end
-      count <= count + COUNT_W'(push_accept) - COUNT_W'(pop_accept);
+      count <= count_next;
       unstarted <= unstarted + COUNT_W'(push_accept) - COUNT_W'(start);
     end
   end
@@ -150,15 +154,49 @@ module pfc_desc_q #(
   end
 
   // HEAD
-  assign head_valid = (count != '0) && entry_ready[head_index];
-  assign head_desc = entry_desc[head_index];
-  assign head_record = entry_record[head_index];
-  assign head_fresh = entry_fresh[head_index];
-  assign head_period_len = entry_period_len[head_index];
-  assign head_len_mod = entry_len_mod[head_index];
-  assign head_len_periods = entry_len_periods[head_index];
-  assign head_active = entry_active[head_index];
-  assign head_offset = entry_offset[head_index];
+  // The head is shown from registers loaded with the next state of the
+  // queue, so that no index mux lies between the queue and the compares of
+  // the LLR input.
+  assign head_index_next = !pop_accept ? head_index :
+      (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
+  assign count_next = count + COUNT_W'(push_accept) - COUNT_W'(pop_accept);
+  assign head_push = push_accept && (tail_index == head_index_next);
+  assign head_mod = mod_valid && (mod_index == head_index_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (clear) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= (count_next != '0) && !head_push && (head_mod || entry_ready[head_index_next]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_push) begin
+      head_desc <= push_desc;
+      head_record <= push_record;
+      head_fresh <= push_fresh;
+      head_period_len <= push_period_len;
+      head_active <= push_active;
+      head_offset <= push_offset;
+    end else begin
+      head_desc <= entry_desc[head_index_next];
+      head_record <= entry_record[head_index_next];
+      head_fresh <= entry_fresh[head_index_next];
+      head_period_len <= entry_period_len[head_index_next];
+      head_active <= entry_active[head_index_next];
+      head_offset <= entry_offset[head_index_next];
+    end
+    if (head_mod) begin
+      head_len_mod <= mod_len_mod;
+      head_len_periods <= mod_len_periods;
+    end else begin
+      head_len_mod <= entry_len_mod[head_index_next];
+      head_len_periods <= entry_len_periods[head_index_next];
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

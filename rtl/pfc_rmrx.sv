@@ -140,8 +140,6 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
-  logic arrive_first;
-  logic arrive_behind;
   half_t h0;
   // verilator lint_off UNUSEDSIGNAL
   half_t h1;  // a v half, its marker and tag are not read
@@ -172,10 +170,8 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .consume       (consume),
       .drop_beat     (drop_beat),
-      .arrive_first  (arrive_first),
       .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag),
-      .arrive_behind (arrive_behind)
+      .head_tag      (dec_head.tag)
   );
 
   assign h0 = window_q[0];
@@ -264,6 +260,8 @@ module pfc_rmrx #(
   logic nodesc_skip2;
   logic skip2;
   logic step_ends;
+  logic bound_exp_last;
+  logic bound_ends;
   logic [2:0] step_halves;
   logic through;  // the drop runs on through a frame with no descriptor
   logic through_open;  // and that frame goes on past the window
@@ -293,7 +291,6 @@ module pfc_rmrx #(
   logic nodesc_cut;
   logic nodesc_pulse;
   logic lost_ahead;
-  logic lost_arrival;
   logic step_broken;
   logic run_start;
   logic [TIME_W-1:0] step_arrival;
@@ -340,7 +337,7 @@ module pfc_rmrx #(
   assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
       h3_valid;
 
-  assign lost_any = lost || lost_arrival || lost_second;
+  assign lost_any = lost || lost_second;
 
   // Takes use the registered comparisons alone. In the cycle after a take
   // those do not hold, and a frame start with no descriptor is then found
@@ -476,8 +473,6 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
-      .arrive_first  (arrive_first),
-      .arrive_behind (arrive_behind),
       .skip_count    (skip_count),
       .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
       .state_nodesc  (state_q == ST_NODESC),
@@ -489,11 +484,11 @@ module pfc_rmrx #(
       .drop_take     (drop_take),
       .plain_drop    (plain_drop),
       .step_ends     (step_ends),
+      .bound_ends    (bound_ends),
       .step_halves   (step_halves),
       .consume       (consume),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
-      .lost_arrival  (lost_arrival),
       .lost_second   (lost_second),
       .drop_run      (drop_run),
       .through       (through),
@@ -535,6 +530,14 @@ module pfc_rmrx #(
 
   // Excess after a frame end
   assign step_ends = make_step && step_last;
+
+  // The same for a frame bound before this cycle. A descriptor compare that
+  // looks past the step's frame end uses this one, so that the head length
+  // never reaches a take.
+  assign bound_exp_last = (data_left_q != '0) ?
+      ((data_left_q == LEN_W'(1)) && (!frame_term_q || (tail_now == '0))) :
+      ((tail_count_q + 1'b1) == tail_now);
+  assign bound_ends = bound && make_step && (bound_exp_last || step_end_half || step_reveal);
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
   assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :

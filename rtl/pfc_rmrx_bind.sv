@@ -10,13 +10,11 @@ module pfc_rmrx_bind #(
     // verilator lint_on SYNCASYNCNET
     input logic srst,
 
-    // Unpack window and the beat now accepted
+    // Unpack window and head
     input half_t                        window_q      [WINDOW],
     input logic  [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic                         head_valid,
     input logic  [  pfc_pkg::TAG_W-1:0] head_tag,
-    input logic                         arrive_first,
-    input logic                         arrive_behind,
 
     // Decision of the cycle
     input logic [                 1:0] skip_count,
@@ -30,12 +28,12 @@ module pfc_rmrx_bind #(
     input logic                        drop_take,     // drop_g0 on the registered comparison alone
     input logic                        plain_drop,
     input logic                        step_ends,
+    input logic                        bound_ends,    // step_ends on the frame registers alone
     input logic [                 2:0] step_halves,
     input logic [$clog2(WINDOW+1)-1:0] consume,
 
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
-    output logic lost_arrival,
     output logic lost_second,
     output logic [$clog2(WINDOW+1)-1:0] drop_run,
     output logic through,  // the drop runs on through a frame with no descriptor
@@ -55,7 +53,6 @@ module pfc_rmrx_bind #(
   logic             ahead_behind;
   logic             ahead_nodesc;
   logic             ahead_nodesc_take;  // on the registered comparison alone
-  logic             window_sof;
   logic [WIN_W-1:0] through_start;
   logic [WIN_W-1:0] nodesc_low;
   logic [WIN_W-1:0] nodesc_high;
@@ -107,21 +104,6 @@ module pfc_rmrx_bind #(
     end
   end
 
-  // A frame start that is taken with no other one ahead of it is compared
-  // as soon as its beat is accepted, one cycle before it reaches the window.
-  always_comb begin
-    window_sof = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(window_count_q) && window_q[i].sof &&
-          (window_q[i].match || window_q[i].behind)) begin
-        window_sof = 1'b1;
-      end
-    end
-  end
-
-  assign lost_arrival = compare_ok && arrive_first && !window_sof && !bind_now && !lost &&
-      arrive_behind;
-
   // DROP RUNS
   // Halves that follow a step ending its frame are dropped with the step up
   // to the next frame start, so a long frame's excess costs no step cycle. A
@@ -172,7 +154,7 @@ module pfc_rmrx_bind #(
     run = 1'b0;
     lost_second = 1'b0;
     for (int i = 1; i < WINDOW; i++) begin
-      if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) &&
+      if (i >= (bound_ends ? int'(step_halves) : int'(skip_count) + 1) &&
           i < int'(window_count_q) && window_q[i].sof) begin
         if (open && !run && ahead_nodesc_take) begin
           run = 1'b1;
@@ -184,7 +166,7 @@ module pfc_rmrx_bind #(
         end
       end
     end
-    lost_second = lost_second && run && (step_ends || drop_take) && compare_ok && !lost;
+    lost_second = lost_second && run && (bound_ends || drop_take) && compare_ok && !lost;
   end
 
   // NO_DESC COUNT
@@ -235,13 +217,11 @@ module pfc_rmrx_bind #(
 
   // ASSERTIONS
   a_one_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(lost) + 32'(lost_arrival) + 32'(lost_second) <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) !(lost && lost_second))
   else $error("pfc_rmrx_bind: two descriptor compares in one cycle");
 
   a_take_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_ahead || lost_arrival || lost_second |->
-      compare_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) lost_ahead || lost_second |-> compare_ok)
   else $error("pfc_rmrx_bind: descriptor lost on a comparison with an older head");
 
 endmodule

@@ -27,10 +27,7 @@ module pfc_rmrx_buf #(
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
 
-    // Accepted beat and drops
-    output logic drop_beat,
-    output logic arrive_first,  // accepted with a frame start and none stored before it
-    output logic arrive_behind  // its tag against the head of the previous cycle
+    output logic drop_beat
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -81,18 +78,8 @@ module pfc_rmrx_buf #(
   // ARRIVAL STAGES
   // A beat is stored two cycles after it is taken, once the decisions that
   // tell whether the buffer can hold it are made.
-  beat_t arrive_q         [2];
-  logic  arrive_valid_q   [2];
-  logic  arrive_behind_q;
-
-  // A one-half frame in half 0 that has no descriptor takes nothing from the
-  // head, so the frame starting in half 1 is compared instead.
-  logic  arrive_sof0_skip;
-
-  assign arrive_sof0_skip = arrive_q[0].ctrl.user.sof[0] && arrive_q[0].ctrl.user.sof[1] &&
-      !arrive_q[0].ctrl.user.partial && !tag_behind(
-      arrive_q[0].ctrl.user.tag0
-  ) && (arrive_q[0].ctrl.user.tag0 != head_tag || !head_valid);
+  beat_t arrive_q      [2];
+  logic  arrive_valid_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,11 +97,6 @@ module pfc_rmrx_buf #(
         ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, cut: 1'b0}
     };
     arrive_q[1] <= arrive_q[0];
-    arrive_behind_q <= arrive_sof0_skip ? tag_behind(
-        arrive_q[0].ctrl.user.tag1
-    ) : tag_behind(
-        arrive_q[0].ctrl.user.sof[0] ? arrive_q[0].ctrl.user.tag0 : arrive_q[0].ctrl.user.tag1
-    );
   end
 
   // BUFFER AND WINDOW SIGNALS
@@ -128,8 +110,6 @@ module pfc_rmrx_buf #(
   beat_ctrl_t                   read_ctrl_q;
   logic                         read_pending_q;
   logic                         bypass;
-  logic       [RAM_LEVEL_W-1:0] ram_sof_q;  // stored beats with a frame start
-  logic                         read_sof;
   half_t                        window_next                                          [   WINDOW];
   logic       [            2:0] append_count;
   half_t                        append_half                                          [        4];
@@ -220,14 +200,6 @@ module pfc_rmrx_buf #(
     end
   end
 
-  // Frame start seen on arrival
-  logic pending_sof;
-
-  assign pending_sof = read_pending_q && (read_ctrl_q.user.sof[0] ||
-      (read_ctrl_q.user.sof[1] && !read_ctrl_q.user.partial));
-  assign arrive_behind = arrive_behind_q;
-  assign arrive_first = accept && arrive_sof && !pending_sof && (ram_sof_q == '0);
-
   // INPUT BUFFER
   // A read or a bypass is started only when its halves fit even if nothing
   // is consumed meanwhile, so the window never overflows.
@@ -235,8 +207,6 @@ module pfc_rmrx_buf #(
   assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign buf_write = accept && !bypass;
-  assign read_sof = buf_read && (buf_ctrl_q[buf_rd_q].user.sof[0] ||
-      (buf_ctrl_q[buf_rd_q].user.sof[1] && !buf_ctrl_q[buf_rd_q].user.partial));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,18 +214,15 @@ module pfc_rmrx_buf #(
       buf_rd_q <= '0;
       buf_level_q <= '0;
       read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
     end else if (srst) begin
       buf_wr_q <= '0;
       buf_rd_q <= '0;
       buf_level_q <= '0;
       read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
     end else begin
       if (buf_write) begin
         buf_wr_q <= (buf_wr_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_wr_q + 1'b1;
       end
-      ram_sof_q <= ram_sof_q + RAM_LEVEL_W'(buf_write && arrive_sof) - RAM_LEVEL_W'(read_sof);
       if (buf_read) begin
         buf_rd_q <= (buf_rd_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_rd_q + 1'b1;
       end

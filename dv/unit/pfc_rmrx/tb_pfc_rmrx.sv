@@ -463,7 +463,7 @@ module tb_pfc_rmrx;
   // LLR, and the buffer occupancy follows from the slots given so far. Beyond
   // the slot rule the model applies the rules that a single descriptor head
   // imposes: descriptor takes are two slots apart, the compares of a frame start
-  // begin in the slot before its beat arrives at the earliest, a frame is
+  // begin in the slot in which its beat arrives at the earliest, a frame is
   // bound in the slot of its first step, and a frame with no complete step
   // or a close that no first step carries takes a slot of its own.
   typedef struct {
@@ -638,7 +638,7 @@ module tb_pfc_rmrx;
             end
           end
           if (lost_count > 0) begin
-            head_free = ((cycle - 1 > head_free) ? cycle - 1 : head_free) +
+            head_free = ((cycle > head_free) ? cycle : head_free) +
                 TAKE_SPACING * lost_count;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
