@@ -617,21 +617,21 @@ slot is c or later. After a dropped beat, beats without a frame start are
 discarded and never held. A beat that arrives while the buffer holds
 llr_buf_depth beats is dropped and counted as OVERRUN.
 
-The head interface shows one descriptor, and the input compares it with a
-frame start in the slot before the one in which it acts on the result. This
-adds four rules to the slot rule:
+The head interface shows the oldest open descriptor and the one behind it,
+and the input compares both with a frame start in the slot before the one
+in which it acts on the result. This adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
-  comparisons run in order, starting no earlier than slot c, with c the
-  cycle in which the beat holding its frame start is taken.
-- Two descriptors are taken (bound or completed as lost) at least two slots
-  apart. A frame start that has no descriptor is dropped without waiting
-  for this.
+  comparisons run in order, one per slot, starting no earlier than slot c,
+  with c the cycle in which the beat holding its frame start is taken.
+- At most one descriptor is taken (bound or completed as lost) in a slot,
+  and takes can follow each other in consecutive slots. A frame start that
+  has no descriptor takes none and is dropped without waiting for a slot.
 - A frame with no complete step takes a slot of its own, as if it were a
   step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
-  c the cycle of that beat, or later when the spacing of takes asks for it,
-  because the frame is bound in that slot. It is not a step, so it gets no
-  allowance and leaves n unchanged.
+  c the cycle of that beat, or later when a lost-descriptor comparison
+  holds that slot, because the frame is bound in that slot. It is not a
+  step, so it gets no allowance and leaves n unchanged.
 - A close notice that no step carries takes a slot of its own, in slot
   max(c, s(k-1) + 1) with c the cycle of the beat that reveals the end.
 

@@ -66,10 +66,12 @@ pfc_sched_enc to pfc_enc to pfc_rmtx
 pfc_sched_dec to pfc_rmrx
   The oldest open decoder descriptor (``dec_head_valid``, ``desc_t``, its
   ``fresh`` flag and the ``active`` and ``offset`` values of its chain),
-  driven from registers in pfc_desc_q.
-  ``dec_head_bind`` takes it for the frame now starting, and
-  ``dec_head_lost`` completes it as lost. pfc_rmrx builds each step's
-  ``ctx_t`` with the shared counter ``pfc_step_ctx``.
+  and the entry behind it (``dec_next_valid``, ``desc_t``, ``fresh`` and
+  its length modulo T), all driven from registers in pfc_desc_q.
+  ``dec_head_bind`` takes the head for the frame now starting, and
+  ``dec_head_lost`` completes it as lost. Either makes the entry behind it
+  the head in the next cycle. pfc_rmrx builds each step's ``ctx_t`` with
+  the shared counter ``pfc_step_ctx``.
 
 pfc_rmrx to pfc_dec_core and pfc_time
   ``llr_step_t`` with ``valid`` and no ready, D_RX - 1 cycles after a step's
@@ -77,10 +79,11 @@ pfc_rmrx to pfc_dec_core and pfc_time
   information (context, marker, wait and the frame flags) by the core's
   latency, so that it meets the decisions at pfc_dout. Inside pfc_rmrx,
   pfc_rmrx_buf splits beats into a window of halves, each with its TUSER
-  bits, arrival cycle and a registered comparison of its tag with the
-  descriptor head. The decision stage binds frames on those comparisons,
-  assembles and depunctures each step with the bound descriptor's rate and
-  slot, and pfc_rmrx_issue registers the step for its slot.
+  bits, arrival cycle and registered comparisons of its tag with the
+  descriptor head and the entry behind it. The decision stage binds frames
+  on those comparisons, at most one take per slot, assembles and
+  depunctures each step with the bound descriptor's rate and slot, and
+  pfc_rmrx_issue registers the step for its slot.
 
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,

@@ -29,6 +29,13 @@ module pfc_desc_q #(
     output logic [pfc_pkg::PERIOD_W-1:0] head_len_periods,
     output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] head_active,
     output logic [pfc_pkg::OFS_W-1:0] head_offset,
+
+    // Entry behind the head
+    output logic next_valid,
+    output desc_t next_desc,
+    output logic next_fresh,
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] next_len_mod,
+
     input logic pop,
     input logic start  // a popped frame issued its first step or bound
 );
@@ -69,6 +76,9 @@ module pfc_desc_q #(
   logic [COUNT_W-1:0] count_next;
   logic head_push;  // a push lands on the next head
   logic head_mod;  // the remainder of the next head comes back
+  logic [INDEX_W-1:0] next_index_next;
+  logic next_push;
+  logic next_mod;
 
   // A popped frame keeps its place until it starts. The host then sees prefetched frames as
   // queued, and the entries held never exceed the depth.
@@ -195,6 +205,37 @@ module pfc_desc_q #(
     end else begin
       head_len_mod <= entry_len_mod[head_index_next];
       head_len_periods <= entry_len_periods[head_index_next];
+    end
+  end
+
+  // ENTRY BEHIND THE HEAD
+  assign next_index_next = (head_index_next == LAST_INDEX) ? '0 : head_index_next + 1'b1;
+  assign next_push = push_accept && (tail_index == next_index_next);
+  assign next_mod = mod_valid && (mod_index == next_index_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else if (clear) begin
+      next_valid <= 1'b0;
+    end else begin
+      next_valid <= (count_next > COUNT_W'(1)) && !next_push &&
+          (next_mod || entry_ready[next_index_next]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_push) begin
+      next_desc  <= push_desc;
+      next_fresh <= push_fresh;
+    end else begin
+      next_desc  <= entry_desc[next_index_next];
+      next_fresh <= entry_fresh[next_index_next];
+    end
+    if (next_mod) begin
+      next_len_mod <= mod_len_mod;
+    end else begin
+      next_len_mod <= entry_len_mod[next_index_next];
     end
   end
 

@@ -33,6 +33,14 @@ module pfc_rmrx #(
     output logic dec_head_bind,
     output logic dec_head_lost,
 
+    // Entry behind the head, which a take in this cycle makes the next head
+    input logic dec_next_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input desc_t dec_next,  // tag and slot
+    // verilator lint_on UNUSEDSIGNAL
+    input logic dec_next_fresh,
+    input logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_next_len_mod,
+
     // Table read port, row one cycle after the address
     output logic rd_slot,
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] rd_phase,
@@ -83,10 +91,12 @@ module pfc_rmrx #(
     logic [TAG_W-1:0]  tag;
     logic [TIME_W-1:0] arrival;
     logic              cut;
-    logic              beat_first;  // half 0 of its beat
-    logic              beat_last;   // the beat has no later half
-    logic              match;       // tag equals the head of the previous cycle
-    logic              behind;      // the head of the previous cycle was lost
+    logic              beat_first;   // half 0 of its beat
+    logic              beat_last;    // the beat has no later half
+    logic              match;        // tag equals the head of the previous cycle
+    logic              behind;       // the head of the previous cycle was lost
+    logic              match_next;   // the same for the entry behind that head
+    logic              behind_next;
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -137,6 +147,7 @@ module pfc_rmrx #(
 
   // BUFFER AND WINDOW
   half_t window_q[WINDOW];
+  half_t window[WINDOW];  // with the comparisons of the present head
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
@@ -171,18 +182,20 @@ module pfc_rmrx #(
       .consume       (consume),
       .drop_beat     (drop_beat),
       .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag)
+      .head_tag      (dec_head.tag),
+      .next_valid    (dec_next_valid),
+      .next_tag      (dec_next.tag)
   );
 
-  assign h0 = window_q[0];
-  assign h1 = window_q[1];
-  assign h2 = window_q[2];
-  assign h3 = window_q[3];
+  assign h0 = window[0];
+  assign h1 = window[1];
+  assign h2 = window[2];
+  assign h3 = window[3];
   assign h0_valid = (window_count_q != '0);
   assign h1_valid = (window_count_q > WIN_W'(1));
   assign h2_valid = (window_count_q > WIN_W'(2));
   assign h3_valid = (window_count_q > WIN_W'(3));
-  assign h4 = window_q[4];
+  assign h4 = window[4];
   assign h4_valid = (window_count_q > WIN_W'(4));
 
 
@@ -217,6 +230,7 @@ module pfc_rmrx #(
   logic [PHASE_W-1:0] start_phase;
   logic [PERIOD_W-1:0] start_period;
   logic [TAIL_W-1:0] tail_now;
+  logic [TAIL_W-1:0] head_tail;
 
   logic f_slot;
   pfc_pkg::pfc_rate_e f_rate;
@@ -330,7 +344,7 @@ module pfc_rmrx #(
   assign g0 = skip2 ? h2 : (skip_count == 2'd1) ? h1 : h0;
   assign g1 = skip2 ? h3 : (skip_count == 2'd1) ? h2 : h1;
   assign g2 = skip2 ? h4 : (skip_count == 2'd1) ? h3 : h2;
-  assign g3 = skip2 ? window_q[5] : (skip_count == 2'd1) ? h4 : h3;
+  assign g3 = skip2 ? window[5] : (skip_count == 2'd1) ? h4 : h3;
   assign g0_valid = h0_valid;
   assign g1_valid = skip2 ? h3_valid : (skip_count == 2'd1) ? h2_valid : h1_valid;
   assign g2_valid = skip2 ? h4_valid : (skip_count == 2'd1) ? h3_valid : h2_valid;
@@ -360,6 +374,10 @@ module pfc_rmrx #(
       .head_fresh      (dec_head_fresh),
       .head_len_mod    (dec_head_len_mod),
       .head_len_periods(dec_head_len_periods),
+      .next_valid      (dec_next_valid),
+      .next_slot       (dec_next.slot),
+      .next_fresh      (dec_next_fresh),
+      .next_len_mod    (dec_next_len_mod),
       .period_len      ({code[1].t, code[0].t}),
       .head_bind       (bind_now),
       .head_take       (consume_desc),
@@ -368,6 +386,7 @@ module pfc_rmrx #(
       .rd_tail         (rd_row.tail),
       .start_phase     (start_phase),
       .start_period    (start_period),
+      .head_tail       (head_tail),
       .tail_now        (tail_now)
   );
 
@@ -473,6 +492,9 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
+      .next_valid    (dec_next_valid),
+      .next_tag      (dec_next.tag),
+      .window        (window),
       .skip_count    (skip_count),
       .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
       .state_nodesc  (state_q == ST_NODESC),
@@ -516,7 +538,7 @@ module pfc_rmrx #(
   assign step_is_data = (f_data_left != '0);
   assign step_exp_last = step_is_data ?
       ((f_data_left == LEN_W'(1)) &&
-       (!f_term || (bind_now ? (rd_row.tail == '0) : (tail_now == '0)))) :
+       (!f_term || (bind_now ? (head_tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
   assign step_last = step_exp_last || step_end_half || step_reveal;
   // A cut after the expected last step leaves the frame long.

@@ -11,10 +11,13 @@ module pfc_rmrx_bind #(
     input logic srst,
 
     // Unpack window and head
-    input half_t                        window_q      [WINDOW],
-    input logic  [$clog2(WINDOW+1)-1:0] window_count_q,
-    input logic                         head_valid,
-    input logic  [  pfc_pkg::TAG_W-1:0] head_tag,
+    input  half_t                        window_q      [WINDOW],
+    input  logic  [$clog2(WINDOW+1)-1:0] window_count_q,
+    input  logic                         head_valid,
+    input  logic  [  pfc_pkg::TAG_W-1:0] head_tag,
+    input  logic                         next_valid,
+    input  logic  [  pfc_pkg::TAG_W-1:0] next_tag,
+    output half_t                        window        [WINDOW],  // comparisons for this head
 
     // Decision of the cycle
     input logic [                 1:0] skip_count,
@@ -45,37 +48,54 @@ module pfc_rmrx_bind #(
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
 
-  logic             head_seen_q;
-  logic             took_q;
-  logic             ahead_valid;
+  logic head_seen_q;
+  logic next_seen_q;
+  logic took_q;
+  logic ahead_valid;
   logic [TAG_W-1:0] ahead_tag;
-  logic             ahead_match;
-  logic             ahead_behind;
-  logic             ahead_nodesc;
-  logic             ahead_nodesc_take;  // on the registered comparison alone
+  logic ahead_match;
+  logic ahead_behind;
+  logic ahead_nodesc;
+  logic ahead_nodesc_take;  // on the registered comparison alone
+  logic nodesc_more[WINDOW];  // a later frame start with no descriptor
   logic [WIN_W-1:0] through_start;
-  logic [WIN_W-1:0] nodesc_low;
-  logic [WIN_W-1:0] nodesc_high;
+  logic nodesc_run;  // a drop for want of a descriptor runs from nodesc_from
+  logic [WIN_W-1:0] nodesc_from;
+  logic nodesc_last;  // the last consumed half is counted
   logic [WIN_W-1:0] nodesc_beats;
-  logic [  WIN_W:0] nodesc_total;
+  logic [WIN_W:0] nodesc_total;
   logic [WIN_W-1:0] nodesc_owed_q;
-  logic             nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
+  logic nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
 
   // COMPARISON AGE
-  // The tag comparisons stored with the halves were made on the head of the
-  // previous cycle, so they do not hold in the cycle after a take or after a
-  // descriptor reaches an empty queue.
-  assign compare_ok = !took_q && (head_seen_q == head_valid);
+  // The tag comparisons stored with the halves were made on the head and the
+  // entry behind it in the previous cycle. After a take that entry is the
+  // head, so its comparisons are used, and they do not hold when it was not
+  // there yet. Nor do they after a descriptor reaches an empty queue.
+  assign compare_ok = took_q ? next_seen_q : (head_seen_q == head_valid);
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      window[i] = window_q[i];
+      if (took_q) begin
+        window[i].match  = window_q[i].match_next;
+        window[i].behind = window_q[i].behind_next;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_seen_q <= 1'b0;
+      next_seen_q <= 1'b0;
       took_q <= 1'b1;
     end else if (srst) begin
       head_seen_q <= 1'b0;
+      next_seen_q <= 1'b0;
       took_q <= 1'b1;
     end else begin
       head_seen_q <= head_valid;
+      next_seen_q <= next_valid;
       took_q <= take;
     end
   end
@@ -92,13 +112,13 @@ module pfc_rmrx_bind #(
     ahead_behind = 1'b0;
     lost_ahead = 1'b0;
     for (int i = WINDOW - 1; i > 0; i--) begin
-      if (i > int'(skip_count) && i < int'(window_count_q) && window_q[i].sof) begin
+      if (i > int'(skip_count) && i < int'(window_count_q) && window[i].sof) begin
         ahead_valid = 1'b1;
-        ahead_tag = window_q[i].tag;
-        ahead_match = window_q[i].match;
-        ahead_behind = window_q[i].behind;
-        if (window_q[i].match || window_q[i].behind) begin
-          lost_ahead = compare_ok && window_q[i].behind;
+        ahead_tag = window[i].tag;
+        ahead_match = window[i].match;
+        ahead_behind = window[i].behind;
+        if (window[i].match || window[i].behind) begin
+          lost_ahead = compare_ok && window[i].behind;
         end
       end
     end
@@ -107,15 +127,30 @@ module pfc_rmrx_bind #(
   // DROP RUNS
   // Halves that follow a step ending its frame are dropped with the step up
   // to the next frame start, so a long frame's excess costs no step cycle. A
-  // frame start that has no descriptor is dropped in the same way when the
-  // head is not taken in this cycle. Only a take waits for the registered
-  // comparison, so this one is made on the head of this cycle.
+  // frame start that has no descriptor is dropped in the same way, and so
+  // are the frames with no descriptor right behind it. Only a take waits for
+  // the registered comparison, so a drop is judged on the head of this cycle
+  // when the comparison is stale, and on the entry behind it when this cycle
+  // binds the head.
   always_comb begin
     logic [TAG_W-1:0] distance;
+    logic [TAG_W-1:0] next_distance;
     distance = ahead_tag - head_tag;
+    next_distance = ahead_tag - next_tag;
     ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
-    ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid && !bind_now &&
-        (!head_valid || ((distance != '0) && distance[TAG_W-1])));
+    if (bind_now) begin
+      ahead_nodesc = ahead_valid &&
+          (!next_valid || ((next_distance != '0) && next_distance[TAG_W-1]));
+    end else begin
+      ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid &&
+          (!head_valid || ((distance != '0) && distance[TAG_W-1])));
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      nodesc_more[i] = compare_ok && !bind_now && !window[i].match && !window[i].behind;
+    end
   end
 
   always_comb begin
@@ -127,10 +162,12 @@ module pfc_rmrx_bind #(
     for (int i = 1; i < WINDOW; i++) begin
       if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) &&
           i < int'(window_count_q)) begin
-        if (window_q[i].sof) begin
+        if (window[i].sof) begin
           if (open && !through && ahead_nodesc) begin
             through = 1'b1;
             through_start = WIN_W'(i);
+          end else if (open && through && nodesc_more[i]) begin
+            through = 1'b1;
           end else begin
             open = 1'b0;
           end
@@ -155,12 +192,12 @@ module pfc_rmrx_bind #(
     lost_second = 1'b0;
     for (int i = 1; i < WINDOW; i++) begin
       if (i >= (bound_ends ? int'(step_halves) : int'(skip_count) + 1) &&
-          i < int'(window_count_q) && window_q[i].sof) begin
-        if (open && !run && ahead_nodesc_take) begin
+          i < int'(window_count_q) && window[i].sof) begin
+        if (open && (run ? nodesc_more[i] : ahead_nodesc_take)) begin
           run = 1'b1;
         end else begin
           if (open && run) begin
-            lost_second = window_q[i].behind;
+            lost_second = window[i].behind;
           end
           open = 1'b0;
         end
@@ -172,27 +209,43 @@ module pfc_rmrx_bind #(
   // NO_DESC COUNT
   // A drop takes every half up to the next frame start in the window, and
   // each beat with an LLR dropped for want of a descriptor counts once.
-  // Halves after a cut are dropped for the lost beat instead.
-  assign nodesc_low = (state_nodesc || nodesc_skip) ? '0 :
-      (through && !go_nodesc) ? through_start : WIN_W'(skip_count);
-  assign nodesc_high = (go_nodesc || (state_nodesc && plain_drop) || through) ? consume :
-      (state_nodesc || nodesc_skip) ? WIN_W'(skip_count) : '0;
+  // Halves after a cut are dropped for the lost beat instead, up to the next
+  // frame start. The halves skipped ahead of the window head and a drop run
+  // behind a frame that binds now are two separate ranges.
+  assign nodesc_run = go_nodesc || (state_nodesc && plain_drop) || through;
+  assign nodesc_from = (go_nodesc || (state_nodesc && plain_drop)) ? WIN_W'(skip_count) :
+      through_start;
 
   always_comb begin
     logic live;
+    logic included;
+    logic beat_counted;
     live = 1'b1;
+    beat_counted = nodesc_half_q;
     nodesc_beats = '0;
     nodesc_cut = 1'b0;
+    nodesc_last = 1'b0;
     for (int i = 0; i < WINDOW; i++) begin
-      if (i >= int'(nodesc_low) && i < int'(nodesc_high)) begin
-        if (live && (window_q[i].beat_first ||
-                     (i == int'(nodesc_low) && !(i == 0 && nodesc_half_q)))) begin
-          nodesc_beats = nodesc_beats + 1'b1;
-        end
-        if (window_q[i].cut) begin
-          live = 1'b0;
-          nodesc_cut = 1'b1;
-        end
+      included = (i < int'(consume)) &&
+          ((i < int'(skip_count) && (state_nodesc || nodesc_skip)) ||
+           (nodesc_run && i >= int'(nodesc_from)));
+      if (window[i].beat_first) begin
+        beat_counted = 1'b0;
+      end
+      if (included && window[i].sof) begin
+        live = 1'b1;
+        nodesc_cut = 1'b0;
+      end
+      if (included && live && !beat_counted) begin
+        nodesc_beats = nodesc_beats + 1'b1;
+        beat_counted = 1'b1;
+      end
+      if (included && window[i].cut) begin
+        live = 1'b0;
+        nodesc_cut = 1'b1;
+      end
+      if (i + 1 == int'(consume)) begin
+        nodesc_last = beat_counted;
       end
     end
   end
@@ -209,7 +262,7 @@ module pfc_rmrx_bind #(
       nodesc_owed_q <= '0;
     end else begin
       if (consume != '0) begin
-        nodesc_half_q <= (nodesc_high == consume) && (nodesc_high > nodesc_low) && !nodesc_cut;
+        nodesc_half_q <= nodesc_last;
       end
       nodesc_owed_q <= WIN_W'(nodesc_total - (WIN_W + 1)'(nodesc_pulse));
     end

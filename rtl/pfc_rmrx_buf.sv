@@ -18,9 +18,11 @@ module pfc_rmrx_buf #(
     input logic [        pfc_pkg::PK_USER_W-1:0] s_llr_tuser,
     input logic                                  s_llr_tvalid,
 
-    // Descriptor head, compared with every held frame start
+    // Descriptor head and the entry behind it, compared with every held frame start
     input logic                      head_valid,
     input logic [pfc_pkg::TAG_W-1:0] head_tag,
+    input logic                      next_valid,
+    input logic [pfc_pkg::TAG_W-1:0] next_tag,
 
     // Window toward the decision
     output half_t window_q[WINDOW],
@@ -44,14 +46,19 @@ module pfc_rmrx_buf #(
 
   // The comparisons are registered with the halves, so the decision acts on
   // the head of the previous cycle and the head never reaches a counter.
-  function automatic logic tag_behind(input logic [TAG_W-1:0] tag);
+  function automatic logic [1:0] compare(input logic [TAG_W-1:0] tag, input logic valid,
+                                         input logic [TAG_W-1:0] desc_tag);
     logic [TAG_W-1:0] distance;
-    distance = tag - head_tag;
-    return head_valid && (distance != '0) && !distance[TAG_W-1];
+    distance = tag - desc_tag;
+    return {valid && (distance != '0) && !distance[TAG_W-1], valid && (distance == '0)};
   endfunction
 
-  function automatic logic [1:0] compare(input logic [TAG_W-1:0] tag);
-    return {tag_behind(tag), head_valid && (tag == head_tag)};
+  function automatic half_t with_compare(input half_t half);
+    half_t result;
+    result = half;
+    {result.behind, result.match} = compare(half.tag, head_valid, head_tag);
+    {result.behind_next, result.match_next} = compare(half.tag, next_valid, next_tag);
+    return result;
   endfunction
 
   // Packed-stream TUSER, bit 0 (partial) last
@@ -270,8 +277,7 @@ module pfc_rmrx_buf #(
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
-    {half.behind, half.match} = compare(half.tag);
-    return half;
+    return with_compare(half);
   endfunction
 
   always_comb begin
@@ -291,11 +297,11 @@ module pfc_rmrx_buf #(
   end
 
 
-  logic [1:0] window_compare[WINDOW];
+  half_t window_compare[WINDOW];
 
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
-      window_compare[i] = compare(window_q[i].tag);
+      window_compare[i] = with_compare(window_q[i]);
     end
   end
 
@@ -303,12 +309,10 @@ module pfc_rmrx_buf #(
     int kept;
     kept = int'(window_count_q) - int'(consume);
     for (int slot = 0; slot < WINDOW; slot++) begin
-      window_next[slot] = window_q[slot];
-      {window_next[slot].behind, window_next[slot].match} = window_compare[slot];
+      window_next[slot] = window_compare[slot];
       for (int from = slot; from < WINDOW; from ++) begin
         if (slot < kept && from == slot + int'(consume)) begin
-          window_next[slot] = window_q[from];
-          {window_next[slot].behind, window_next[slot].match} = window_compare[from];
+          window_next[slot] = window_compare[from];
         end
       end
       for (int k = 0; k < 4; k++) begin

@@ -72,6 +72,10 @@ module pfc_sched #(
     output logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods,
     output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
     output logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
+    output logic dec_next_valid,
+    output desc_t dec_next,
+    output logic dec_next_fresh,
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_next_len_mod,
     input logic dec_head_bind,
     input logic dec_head_lost,
 
@@ -196,6 +200,13 @@ module pfc_sched #(
       .head_len_periods(enc_head_len_periods),
       .head_active(enc_head_active),
       .head_offset(enc_head_offset),
+      // verilator lint_off PINCONNECTEMPTY
+      // The encoder takes one descriptor at a time and leaves the entry behind the head unread.
+      .next_valid(),
+      .next_desc(),
+      .next_fresh(),
+      .next_len_mod(),
+      // verilator lint_on PINCONNECTEMPTY
       .pop(enc_head_pop),
       .start(enc_frame_start)
   );
@@ -304,6 +315,10 @@ module pfc_sched #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),

@@ -1,4 +1,4 @@
-// Decoder-side descriptor and completion queues with the head shown to the LLR input.
+// Decoder-side descriptor and completion queues with the head and the entry behind it shown to the LLR input.
 module pfc_sched_dec #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type desc_t = pfc_pkg::pfc_types#(CFG)::desc_t,
@@ -29,6 +29,10 @@ module pfc_sched_dec #(
     output logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods,
     output logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
     output logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
+    output logic dec_next_valid,
+    output desc_t dec_next,
+    output logic dec_next_fresh,
+    output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_next_len_mod,
     input logic dec_head_bind,
     input logic dec_head_lost,
 
@@ -106,6 +110,10 @@ module pfc_sched_dec #(
       .head_len_periods(dec_head_len_periods),
       .head_active(dec_head_active),
       .head_offset(dec_head_offset),
+      .next_valid(dec_next_valid),
+      .next_desc(dec_next),
+      .next_fresh(dec_next_fresh),
+      .next_len_mod(dec_next_len_mod),
       .pop(dec_head_bind || dec_head_lost),
       .start(dec_head_bind || dec_head_lost)
   );

@@ -134,6 +134,10 @@ module pfc_top #(
   logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods;
   logic [PROC_W-1:0] dec_head_active;
   logic [pfc_pkg::OFS_W-1:0] dec_head_offset;
+  logic dec_next_valid;
+  desc_t dec_next;
+  logic dec_next_fresh;
+  logic [PHASE_W-1:0] dec_next_len_mod;
   logic dec_head_bind;
   logic dec_head_lost;
   logic llr_valid;
@@ -383,6 +387,10 @@ module pfc_top #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),
@@ -453,6 +461,10 @@ module pfc_top #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .rd_slot(rd_slot[RD_RMRX]),

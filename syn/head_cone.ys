@@ -12,7 +12,8 @@ splitnets -ports
 select -set take w:dec_head_bind w:dec_head_lost %u %ci*:-$adff,$dff,$adffe,$dffe,$sdff,$sdffe,$aldff,$dffsr,$mem_v2,$memrd,$memrd_v2
 
 # TAG AND LENGTH BITS
-# desc_t holds the tag in bits 43:28 and the length in bits 27:4.
-select -set fields w:dec_head\[[4-9]\] w:dec_head\[[1-3][0-9]\] w:dec_head\[4[0-3]\] %u %u
+# desc_t holds the tag in bits 43:28 and the length in bits 27:4, on the head
+# and on the entry behind it.
+select -set fields w:dec_head\[[4-9]\] w:dec_head\[[1-3][0-9]\] w:dec_head\[4[0-3]\] w:dec_next\[[4-9]\] w:dec_next\[[1-3][0-9]\] w:dec_next\[4[0-3]\] %u %u %u %u %u
 select -assert-any @fields
 select -assert-none @take @fields %i

@@ -19,7 +19,7 @@ module tb_pfc_rmrx;
   localparam int unsigned HALF_W = LANES * LLR_W;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
-  localparam int TAKE_SPACING = 2;  // slots from one descriptor take to the next
+  localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -115,6 +115,10 @@ module tb_pfc_rmrx;
   logic [PERIOD_W-1:0] dec_head_len_periods;
   logic [PROC_W-1:0] dec_head_active;
   logic [OFS_W-1:0] dec_head_offset;
+  logic dec_next_valid;
+  desc_t dec_next;
+  logic dec_next_fresh;
+  logic [PHASE_W-1:0] dec_next_len_mod;
   logic dec_head_bind;
   logic dec_head_lost;
   logic rd_slot;
@@ -150,6 +154,10 @@ module tb_pfc_rmrx;
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active     (dec_head_active),
       .dec_head_offset     (dec_head_offset),
+      .dec_next_valid      (dec_next_valid),
+      .dec_next            (dec_next),
+      .dec_next_fresh      (dec_next_fresh),
+      .dec_next_len_mod    (dec_next_len_mod),
       .dec_head_bind       (dec_head_bind),
       .dec_head_lost       (dec_head_lost),
       .rd_slot             (rd_slot),
@@ -461,8 +469,8 @@ module tb_pfc_rmrx;
   // MODEL
   // Steps are taken in stream order, each with the arrival cycle of its last
   // LLR, and the buffer occupancy follows from the slots given so far. Beyond
-  // the slot rule the model applies the rules that a single descriptor head
-  // imposes: descriptor takes are two slots apart, the compares of a frame start
+  // the slot rule the model applies the rules that the descriptor head
+  // imposes: at most one descriptor take per slot, the compares of a frame start
   // begin in the slot in which its beat arrives at the earliest, a frame is
   // bound in the slot of its first step, and a frame with no complete step
   // or a close that no first step carries takes a slot of its own.
@@ -918,6 +926,19 @@ module tb_pfc_rmrx;
       dec_head_active <= PROC_W'(f.active);
       dec_head_offset <= OFS_W'(f.offset);
     end
+
+    // Entry behind the head
+    dec_next_valid <= (index + 1 < frames.size());
+    dec_next <= '0;
+    dec_next_fresh <= 1'b0;
+    dec_next_len_mod <= '0;
+    if (index + 1 < frames.size()) begin
+      frame_t f;
+      f = frames[index+1];
+      dec_next <= f.desc;
+      dec_next_fresh <= f.fresh;
+      dec_next_len_mod <= PHASE_W'(int'(f.desc.length) % code[f.desc.slot].t);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -1126,7 +1147,8 @@ module tb_pfc_rmrx;
   typedef enum int {
     DIR_LOST_RATE,    // a lost descriptor, then a frame of another rate
     DIR_SHORT_RATES,  // short frames back to back through all four rates
-    DIR_HALF1_CHAINS  // chains that start in half 1 at every rate, packed at line rate
+    DIR_HALF1_CHAINS,  // chains that start in half 1 at every rate, packed at line rate
+    DIR_ONE_STEPS      // one-step frames of one chain through all four rates
   } directed_e;
 
   task automatic run_directed(string name, directed_e kind, bit v_last, bit paced);
@@ -1153,6 +1175,11 @@ module tb_pfc_rmrx;
           add_frame(lost_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1), FATE_LOST);
           add_frame(next_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
                     FATE_NORMAL);
+        end
+      end
+      DIR_ONE_STEPS: begin
+        for (int i = 0; i < 160; i++) begin
+          add_frame(i % 4, 1, 1'b0, $urandom_range(1), FATE_NORMAL);
         end
       end
       DIR_SHORT_RATES: begin
@@ -1193,7 +1220,7 @@ module tb_pfc_rmrx;
     finish(name);
 
     // A packed stream has no gap and no wait, so the model must not expect any.
-    if (kind == DIR_HALF1_CHAINS) begin
+    if (paced) begin
       foreach (expected[i]) begin
         if (!expected[i].close && (expected[i].wait_cycles != 0 || expected[i].underrun)) begin
           error($sformatf("model expects wait %0d, underrun %b for a packed step of tag %h",
@@ -1285,6 +1312,8 @@ module tb_pfc_rmrx;
     run_directed("short_rates_jitter", DIR_SHORT_RATES, 1'b0, 1'b0);
     run_directed("half1_v_last", DIR_HALF1_CHAINS, 1'b1, 1'b1);
     run_directed("half1_v_first", DIR_HALF1_CHAINS, 1'b0, 1'b1);
+    run_directed("one_steps_v_last", DIR_ONE_STEPS, 1'b1, 1'b1);
+    run_directed("one_steps_v_first", DIR_ONE_STEPS, 1'b0, 1'b1);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);

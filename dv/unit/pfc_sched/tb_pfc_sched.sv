@@ -117,6 +117,10 @@ module tb_pfc_sched #(
   logic [PERIOD_W-1:0] dec_head_len_periods;
   logic [PROC_W-1:0] dec_head_active;
   logic [OFS_W-1:0] dec_head_offset;
+  logic dec_next_valid;
+  desc_t dec_next;
+  logic dec_next_fresh;
+  logic [PHASE_W-1:0] dec_next_len_mod;
   logic dec_head_bind;
   logic dec_head_lost;
   logic dec_frame_done;
@@ -175,6 +179,10 @@ module tb_pfc_sched #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),
@@ -689,6 +697,25 @@ module tb_pfc_sched #(
     end else if (dec_queue.size() != 0 && srst_left[1] == 0 &&
                  dec_frames[dec_queue[0]].push_cycle + MOD_LATENCY + 4 < cycle) begin
       fail("dec head not shown after the remainder latency");
+    end
+
+    // Entry behind the head
+    if (dec_next_valid) begin
+      int seq;
+      if (!dec_head_valid || dec_queue.size() < 2) begin
+        fail("dec next valid without a head and a second queued descriptor");
+      end else begin
+        seq = dec_queue[1];
+        if (dec_next !== dec_frames[seq].d || dec_next_fresh !== dec_frames[seq].fresh ||
+            int'(dec_next_len_mod) != int'(dec_frames[seq].d.length) % dec_frames[seq].period_len)
+        begin
+          fail($sformatf("dec next %h fresh %0b mod %0d, expected %h %0b", dec_next, dec_next_fresh,
+                         dec_next_len_mod, dec_frames[seq].d, dec_frames[seq].fresh));
+        end
+      end
+    end else if (dec_queue.size() > 1 && srst_left[1] == 0 &&
+                 dec_frames[dec_queue[1]].push_cycle + MOD_LATENCY + 4 < cycle) begin
+      fail("dec next not shown after the remainder latency");
     end
   endtask
 
