@@ -62,7 +62,7 @@ UNIT_SEEDS := pfc_rmrx:64
 
 $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	@count=$$(echo "$(UNIT_SEEDS)" | tr ' ' '\n' | grep "^$*:" | cut -d: -f2); \
-	  known=$$(grep "^unit:$*:" dv/tests/known_issues.txt | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
+	  known=$$({ grep "^unit:$*:" dv/tests/known_issues.txt || true; } | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
 	  fail=0; for seed in $$(seq 2 $$count); do \
 	    case " $$known " in *" $$seed "*) continue;; esac; \
 	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; \
@@ -90,7 +90,7 @@ unit-seeds:
 
 # Unit runs on further seeds that are listed as known issues: reported, never fatal
 known-units: unit-tests
-	@grep '^unit:' dv/tests/known_issues.txt | while read -r name reason; do \
+	@{ grep '^unit:' dv/tests/known_issues.txt || true; } | while read -r name reason; do \
 	  unit=$$(echo $$name | cut -d: -f2); seed=$$(echo $$name | cut -d: -f3); \
 	  dir=$(BUILD)/unit/$$unit/seed$$seed; mkdir -p $$dir; \
 	  if (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \
