@@ -233,9 +233,16 @@ is bound to that step in the cycle after its handshake. TREADY is raised in
 a cycle only when the step the encoder issues in the next cycle is such a
 data step and the path is out of reset. It does not depend on TVALID. TREADY
 is therefore low with no open descriptor, during tail steps and the zero
-steps of a short frame, in soft reset, and while a stall on coded out holds
-the encoder. With TVALID and coded TREADY held high, beats are taken one per
-cycle, and the only idle cycles are the tail steps.
+steps of a short frame, and in soft reset. With TVALID and coded TREADY held
+high, beats are taken one per cycle, and the only idle cycles are the tail
+steps.
+
+TREADY is driven straight from a register, so it is decided one cycle ahead
+and sees a stall on coded out one cycle late. A beat can still be taken in
+the first cycle in which a stall holds the encoder. Its step is bound in
+the next cycle as usual and waits in the step buffer ahead of the encoder.
+TREADY is low while that buffer holds steps that the stall kept back, and it
+rises again once a beat taken now would leave with the encoder latency.
 
 The data of a frame starts with the first beat after the previous frame's
 TLAST (or after a hard reset). If TLAST comes before the descriptor length,
@@ -255,7 +262,9 @@ punctured. Frames follow each other with no padding, so a frame can start
 in half 1. Only the last beat before the encoder runs out of steps may be
 partial, and then only half 0 is valid. A beat is sent as soon as both
 halves are filled, and a half-filled beat is flushed in a cycle in which no
-next step is ready.
+next step is ready. This holds during a stall on coded out as well. A half
+beat flushed in a stall waits behind the stalled beat, and a step that
+arrives later in the stall starts the next beat.
 
 On LLR in, an LLR is 6-bit two's complement, positive meaning that the bit
 is more likely 0. The value -32 is saturated to -31.
@@ -582,13 +591,15 @@ Step slots
 Every received step has a slot, and it enters the decoder head in cycle
 s(k) + D_RX - P, where P = 1 is the packing allowance. Steps are counted in
 order over all frames. Let a(k) be the cycle in which the beat holding the
-last LLR of step k is taken.
+last LLR of step k is taken. The place of the step in the stream is
+p(k) = a(k) - 1 when that LLR is in half 0 of its beat, and p(k) = a(k)
+when it is in half 1.
 
 A run starts at every step whose steps-since-start count is 0, which is the
 first step of a chain and the first received step after a break (see
 ``erase``). The nominal slot n(k) and the slot s(k) of step k are::
 
-    n(k) = max(a(k) + P, n(k-1) + 1)    if step k starts a run
+    n(k) = max(p(k) + P, n(k-1) + 1)    if step k starts a run
     n(k) = n(k-1) + 1                   otherwise
     s(k) = max(a(k), n(k), s(k-1) + 1)
 
@@ -598,18 +609,24 @@ complete step or to a close notice (see below). Before the first step after
 a reset there is no previous slot and the terms with k-1 drop out.
 
 Packing shifts the beat that completes a step by up to one cycle against
-the step's place in the stream. With the allowance, a stream that is packed
-continuously at line rate gets s(k) = n(k) for every step, so it has no gap
-and no wait, also across chain boundaries. Steps of one run whose slots are
-not consecutive leave a gap, which UNDERRUN counts once per gap. Underrun
-counts a gap only between consecutive received steps of one run, not across
-a lost, short or broken part of a chain. A gap is counted when the step
-after it enters the head, so a soft reset that flushes that step first
-leaves it uncounted.
+the step's place in the stream. A beat is sent when its half 1 is filled,
+or one cycle after its half 0 when it is flushed as a partial beat, so a
+step that ends in half 0 was placed one cycle before its beat. A stream
+packed at line rate, with or without idle cycles between chains, therefore
+gets s(k) = n(k) = p(k) + P for every step unless the spacing of
+descriptor takes below holds a first step back. It has no gap and no wait,
+and a continuously packed stream has no idle slot across chain boundaries.
+
+Steps of one run whose slots are not consecutive leave a gap, which
+UNDERRUN counts once per gap. Underrun counts a gap only between
+consecutive received steps of one run, not across a lost, short or broken
+part of a chain. A gap is counted when the step after it enters the head,
+so a soft reset that flushes that step first leaves it uncounted.
 
 The wait field of the step starts at s(k) - n(k). Decoded out measures the
-delay of step k from cycle n(k) - P, which stands for its LLR beat, so a
-step with no wait enters the head D_RX cycles after that cycle.
+delay of step k from cycle n(k) - P, which is its place p(k) in a stream
+packed at line rate, so a step with no wait enters the head D_RX cycles
+after that cycle.
 
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
@@ -617,21 +634,21 @@ slot is c or later. After a dropped beat, beats without a frame start are
 discarded and never held. A beat that arrives while the buffer holds
 llr_buf_depth beats is dropped and counted as OVERRUN.
 
-The head interface shows one descriptor, and the input compares it with a
-frame start in the slot before the one in which it acts on the result. This
-adds four rules to the slot rule:
+The head interface shows the oldest open descriptor and the one behind it,
+and the input compares both with a frame start in the slot before the one
+in which it acts on the result. This adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
-  comparisons run in order, starting no earlier than the slot before its
-  beat arrived.
-- Two descriptors are taken (bound or completed as lost) at least two slots
-  apart. A frame start that has no descriptor is dropped without waiting
-  for this.
+  comparisons run in order, one per slot, starting no earlier than slot c,
+  with c the cycle in which the beat holding its frame start is taken.
+- At most one descriptor is taken (bound or completed as lost) in a slot,
+  and takes can follow each other in consecutive slots. A frame start that
+  has no descriptor takes none and is dropped without waiting for a slot.
 - A frame with no complete step takes a slot of its own, as if it were a
   step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
-  c the cycle of that beat, or later when the spacing of takes asks for it,
-  because the frame is bound in that slot. It is not a step, so it gets no
-  allowance and leaves n unchanged.
+  c the cycle of that beat, or later when a lost-descriptor comparison
+  holds that slot, because the frame is bound in that slot. It is not a
+  step, so it gets no allowance and leaves n unchanged.
 - A close notice that no step carries takes a slot of its own, in slot
   max(c, s(k-1) + 1) with c the cycle of the beat that reveals the end.
 
@@ -698,13 +715,18 @@ delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
-handshake when coded TREADY has been high since that handshake. A partial
+handshake when coded TREADY has been high since the cycle before that
+handshake. The cycle before counts because info TREADY is registered and
+cannot yet refuse a beat in the cycle after a stall. A partial
 beat is flushed one cycle later than a full one, because the packer must
 first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
 the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat
 holding its frame's last bit is taken (one cycle later for the second of two
 frames ending in one beat). A frame whose record has not completed when an
-encoder soft reset starts is aborted, even if its last beat was taken.
+encoder soft reset starts is aborted, even if its last beat was taken. A
+decoder record completes in the cycle after the output FIFO write of its
+frame's last step, so a decoder soft reset that
+starts at the edge of that write aborts it.
 
 Errors
 ------
