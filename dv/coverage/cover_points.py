@@ -74,6 +74,7 @@ def replay(case, trace, cfg):
     enc, dec, regs = checker.enc, checker.dec, checker.regs
     enc_frames = []   # records in the order their first step was made
     first_marker = {}
+    started = set()
 
     emit = enc._emit
 
@@ -85,8 +86,6 @@ def replay(case, trace, cfg):
             first_marker[id(record)] = marker
         return emit(frame, u, marker, info_cycle, tail)
     enc._emit = emit_logged
-
-    started = set()
 
     def encoder_busy():
         return any(r.done_cycle is None and id(r) in started for r in enc.records)
