@@ -156,7 +156,7 @@ def replay(case, trace, cfg):
     totals = defaultdict(int)
     for _, counters, _ in regs.epochs:
         for index, log in enumerate(counters):
-            totals[index] += sum(amount for _, amount in log.events)
+            totals[index] += sum(event[1] for event in log.events)
     for name, index in EVENTS.items():
         if totals[index]:
             hits[name] += totals[index]
