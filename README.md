@@ -42,7 +42,7 @@ make lint test elab formal mutants
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the default build (`pfc_top`) and the layout build (`pfc_top_layout`: 4 lanes, 2 processors, m_max 32) |
 | `test` | unit testbenches (`tb_pfc_rmrx` on seeds 1 to 64), the Python checks of the tables, the reference model, the test-path model and the noise generator (SciPy on samples captured from RTL simulation), and the top-level tests (register and table tests in SystemVerilog, scenarios checked bit for bit by the reference model on the simulation trace) |
-| `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net |
+| `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net; cone checks that the encoder-path stream outputs (`tx_info_tready`, `tx_coded_*`) come straight from flops and that no tag or length bit of the descriptor head reaches `dec_head_bind` or `dec_head_lost` in the same cycle |
 | `formal` | SymbiYosys proof that no pre-store or post-store bank gets two accesses in a cycle, for any table contents (`formal-deep` adds a longer bounded check outside CI) |
 | `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, or by a proof from reset with sby for a changed reset value) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
 
@@ -59,6 +59,8 @@ These targets run outside CI:
 | `regress SEEDS=N` | random traffic of every kind (soft resets, overruns, output FIFO overflows, lost descriptors) on N seeds over four small builds |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
+| `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads (ID, BUILD0, the latencies) and both soft resets; run `make synth-layout` first |
+| `coverage` | line and branch coverage of `rtl/` over the unit testbenches and the top-level tests of `COVER_BUILDS`, with the exclusions of `dv/coverage/exclusions.txt`, and the cover points of the test plan (about 50 minutes on the three small builds) |
 | `python3 dv/model/tail_study.py` | error rate against Eb/N0 for tail extensions of 0, M/2 and M (about 40 minutes) |
 | `python3 dv/model/accuracy.py` | the full fixed-point against floating-point study (`make test` runs `--quick`) |
 
@@ -198,10 +200,6 @@ These are open today. Each stays listed until it is fixed.
   old word, which must be confirmed before tapeout.
 - The layout build keeps only modules above 20,000 gates in synthesis,
   because ABC asserts on `pfc_len_mod` mapped alone at that configuration.
-- Info TREADY is formed from registered state through a few gates, among
-  them the encoder's ready, and is not a flop output. Coded TREADY still
-  reaches the packer's hold flag, so that a half beat is flushed only onto
-  the port.
 - The PRBS checker skips every decoded beat with err set, including the
   last real step of a frame closed early, which is therefore never
   compared. Test-path settings can be written only while both paths are in
