@@ -515,6 +515,9 @@ table write or commit to a locked slot            SLVERR, no effect, counted
                                                   and flagged SLOT_LOCKED
 descriptor push and slot write                    cannot meet: both are AXI
                                                   writes and are serialized
+decoder descriptor push and an LLR frame start    the descriptor is compared
+                                                  from slot e + 4 on, with e
+                                                  the edge of its push
 ================================================  ===========================
 
 Slot use and commit
@@ -545,6 +548,9 @@ the oldest open decoder descriptor, Y:
   and "Step slots" gives the slots in which these actions take place.
 - otherwise, or no open descriptor: the frame has no descriptor. Its beats
   are dropped up to the next frame start and NO_DESC counts them.
+
+A descriptor whose push takes effect at edge e is open for the comparisons
+of slot e + 4 and later. A comparison in an earlier slot does not see it.
 
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
@@ -614,8 +620,9 @@ step with no wait enters the head D_RX cycles after that cycle.
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
 slot is c or later. After a dropped beat, beats without a frame start are
-discarded and never held. A beat that arrives while the buffer holds
-llr_buf_depth beats is dropped and counted as OVERRUN.
+discarded, never held and never counted as OVERRUN. Any other beat that
+arrives while the buffer holds llr_buf_depth beats is dropped and counted as
+OVERRUN.
 
 The head interface shows the oldest open descriptor and the one behind it,
 and the input compares both with a frame start in the slot before the one

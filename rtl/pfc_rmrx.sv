@@ -151,6 +151,9 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
+  logic [1:0] arrive_plain;
+  logic arrive_start;
+  logic stored;
   half_t h0;
   // verilator lint_off UNUSEDSIGNAL
   half_t h1;  // a v half, its marker and tag are not read
@@ -181,6 +184,9 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .consume       (consume),
       .drop_beat     (drop_beat),
+      .arrive_plain  (arrive_plain),
+      .arrive_start  (arrive_start),
+      .stored        (stored),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
@@ -201,6 +207,7 @@ module pfc_rmrx #(
 
   // FRAME AND CHAIN STATE
   state_e state_q;
+  state_e state_next;
   logic [TAG_W-1:0] frame_tag_q;
   logic [RECORD_W-1:0] frame_record_q;
   logic frame_slot_q;
@@ -353,11 +360,10 @@ module pfc_rmrx #(
 
   assign lost_any = lost || lost_second;
 
-  // Takes use the registered comparisons alone. In the cycle after a take
-  // those do not hold, and a frame start with no descriptor is then found
-  // on the head of this cycle, so that its drop never costs a slot.
-  assign stale_nodesc = !compare_ok && (!dec_head_valid ||
-      ((TAG_W'(g0.tag - dec_head.tag) != '0) && TAG_W'(g0.tag - dec_head.tag) >= TAG_W'(1 << (TAG_W - 1))));
+  // The registered comparisons fail to hold only when the head was not
+  // shown in the previous cycle. Such a descriptor is not yet open, so the
+  // frame start has none.
+  assign stale_nodesc = !compare_ok;
   assign go_nodesc_take = g0_valid && !bound && g0.sof && compare_ok && !g0.match && !g0.behind;
   assign tag_equal = compare_ok && g0.match;
   assign tag_behind = compare_ok && g0.behind;
@@ -475,6 +481,22 @@ module pfc_rmrx #(
 
   end
 
+  // Frame state after this cycle
+  always_comb begin
+    state_next = state_q;
+    if (through) begin
+      state_next = (through_open && !nodesc_cut) ? ST_NODESC : ST_IDLE;
+    end else if (step_ends || go_idle) begin
+      state_next = ST_IDLE;
+    end else if (bind_now) begin
+      state_next = ST_BOUND;
+    end else if (go_nodesc) begin
+      state_next = nodesc_cut ? ST_IDLE : ST_NODESC;
+    end else if (frame_full || (plain_drop && nodesc_cut)) begin
+      state_next = ST_IDLE;
+    end
+  end
+
   // Dropped halves
   assign plain_drop = drop_g0 && !g0.sof;
   assign drop_take = (close_prev && !make_step) ? go_nodesc_take :
@@ -491,7 +513,6 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
       .next_tag      (dec_next.tag),
       .window        (window),
@@ -509,6 +530,10 @@ module pfc_rmrx #(
       .bound_ends    (bound_ends),
       .step_halves   (step_halves),
       .consume       (consume),
+      .nodesc_open   (state_next == ST_NODESC),
+      .arrive_plain  (arrive_plain),
+      .arrive_start  (arrive_start),
+      .stored        (stored),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),
@@ -637,17 +662,7 @@ module pfc_rmrx #(
         frame_fresh_q <= dec_head_fresh;
       end
 
-      if (through) begin
-        state_q <= (through_open && !nodesc_cut) ? ST_NODESC : ST_IDLE;
-      end else if (step_ends || go_idle) begin
-        state_q <= ST_IDLE;
-      end else if (bind_now) begin
-        state_q <= ST_BOUND;
-      end else if (go_nodesc) begin
-        state_q <= nodesc_cut ? ST_IDLE : ST_NODESC;
-      end else if (frame_full || (plain_drop && nodesc_cut)) begin
-        state_q <= ST_IDLE;
-      end
+      state_q <= state_next;
       if ((make_step && step_short) || make_close) begin
         broken_q <= 1'b1;
       end
@@ -657,6 +672,7 @@ module pfc_rmrx #(
 
   // STAGE B INPUT
   issue_t issue;
+  pfc_pkg::pfc_events_t issue_events;
 
   always_comb begin
     issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
@@ -703,7 +719,7 @@ module pfc_rmrx #(
       .in_close         (make_close || (make_step && close_prev)),
       .in_issue         (issue),
       .drop_beat        (drop_beat),
-      .nodesc_pulse     (nodesc_pulse),
+      .nodesc_pulse     (1'b0),
       .out_valid        (out_valid),
       .out_step         (out_step),
       .out_close        (out_close),
@@ -712,8 +728,25 @@ module pfc_rmrx #(
       .out_long         (out_long),
       .out_overrun      (out_overrun),
       .out_underrun     (out_underrun),
-      .events           (events)
+      .events           (issue_events)
   );
+
+  // NO_DESC leaves here rather than through the issue stage, whose events stop
+  // in a soft reset, because a beat dropped before the reset still counts.
+  logic nodesc_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nodesc_event_q <= 1'b0;
+    end else begin
+      nodesc_event_q <= nodesc_pulse;
+    end
+  end
+
+  always_comb begin
+    events = issue_events;
+    events.pulse[pfc_pkg::CNT_NO_DESC] = nodesc_event_q;
+  end
 
   // ASSERTIONS
 

@@ -14,7 +14,6 @@ module pfc_rmrx_bind #(
     input  half_t                        window_q      [WINDOW],
     input  logic  [$clog2(WINDOW+1)-1:0] window_count_q,
     input  logic                         head_valid,
-    input  logic  [  pfc_pkg::TAG_W-1:0] head_tag,
     input  logic                         next_valid,
     input  logic  [  pfc_pkg::TAG_W-1:0] next_tag,
     output half_t                        window        [WINDOW],  // comparisons for this head
@@ -34,6 +33,10 @@ module pfc_rmrx_bind #(
     input logic                        bound_ends,    // step_ends on the frame registers alone
     input logic [                 2:0] step_halves,
     input logic [$clog2(WINDOW+1)-1:0] consume,
+    input logic                        nodesc_open,   // the drop goes on past this cycle
+    input logic [                 1:0] arrive_plain,
+    input logic                        arrive_start,
+    input logic                        stored,
 
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
@@ -46,15 +49,16 @@ module pfc_rmrx_bind #(
 );
 
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
-  localparam int unsigned TAG_W = pfc_pkg::TAG_W;
 
   logic head_seen_q;
   logic next_seen_q;
   logic took_q;
   logic ahead_valid;
-  logic [TAG_W-1:0] ahead_tag;
   logic ahead_match;
   logic ahead_behind;
+  logic ahead_match_next;
+  logic ahead_behind_next;
+  logic [pfc_pkg::TAG_W-1:0] ahead_tag;
   logic ahead_nodesc;
   logic ahead_nodesc_take;  // on the registered comparison alone
   logic nodesc_more[WINDOW];  // a later frame start with no descriptor
@@ -63,8 +67,10 @@ module pfc_rmrx_bind #(
   logic [WIN_W-1:0] nodesc_from;
   logic nodesc_last;  // the last consumed half is counted
   logic [WIN_W-1:0] nodesc_beats;
-  logic [WIN_W:0] nodesc_total;
-  logic [WIN_W-1:0] nodesc_owed_q;
+  logic [WIN_W+1:0] nodesc_total;
+  logic [WIN_W:0] nodesc_owed_q;
+  logic srst_q;
+  logic [WIN_W:0] reset_beats;
   logic nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
 
   // COMPARISON AGE
@@ -107,14 +113,18 @@ module pfc_rmrx_bind #(
   // the search for a lost descriptor looks past it.
   always_comb begin
     ahead_valid = 1'b0;
+    ahead_match_next = 1'b0;
     ahead_tag = '0;
+    ahead_behind_next = 1'b0;
     ahead_match = 1'b0;
     ahead_behind = 1'b0;
     lost_ahead = 1'b0;
     for (int i = WINDOW - 1; i > 0; i--) begin
       if (i > int'(skip_count) && i < int'(window_count_q) && window[i].sof) begin
         ahead_valid = 1'b1;
+        ahead_match_next = window[i].match_next;
         ahead_tag = window[i].tag;
+        ahead_behind_next = window[i].behind_next;
         ahead_match = window[i].match;
         ahead_behind = window[i].behind;
         if (window[i].match || window[i].behind) begin
@@ -128,22 +138,22 @@ module pfc_rmrx_bind #(
   // Halves that follow a step ending its frame are dropped with the step up
   // to the next frame start, so a long frame's excess costs no step cycle. A
   // frame start that has no descriptor is dropped in the same way, and so
-  // are the frames with no descriptor right behind it. Only a take waits for
-  // the registered comparison, so a drop is judged on the head of this cycle
-  // when the comparison is stale, and on the entry behind it when this cycle
-  // binds the head.
+  // are the frames with no descriptor right behind it. A frame start behind
+  // a frame that binds now meets the entry behind the head next. That entry
+  // is not open yet when it was not shown in the previous cycle. After a take
+  // in the previous cycle its registered comparison is not there, and the
+  // drop alone is judged on its tag of this cycle, which no take sees.
   always_comb begin
-    logic [TAG_W-1:0] distance;
-    logic [TAG_W-1:0] next_distance;
-    distance = ahead_tag - head_tag;
-    next_distance = ahead_tag - next_tag;
+    logic [pfc_pkg::TAG_W-1:0] distance;
+    distance = ahead_tag - next_tag;
     ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
-    if (bind_now) begin
+    if (bind_now && took_q) begin
       ahead_nodesc = ahead_valid &&
-          (!next_valid || ((next_distance != '0) && next_distance[TAG_W-1]));
+          (!next_valid || ((distance != '0) && distance[pfc_pkg::TAG_W-1]));
+    end else if (bind_now) begin
+      ahead_nodesc = ahead_valid && (!next_seen_q || (!ahead_match_next && !ahead_behind_next));
     end else begin
-      ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid &&
-          (!head_valid || ((distance != '0) && distance[TAG_W-1])));
+      ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid);
     end
   end
 
@@ -250,21 +260,55 @@ module pfc_rmrx_bind #(
     end
   end
 
-  assign nodesc_total = (WIN_W + 1)'(nodesc_owed_q) + (WIN_W + 1)'(nodesc_beats);
+  // A frame with no descriptor whose drop goes on when a soft reset starts
+  // has had its beats dropped already, also those still on their way through
+  // the window and the arrival stages, so they count as well.
+  always_comb begin
+    logic counted;
+    logic rest_start;
+    counted = (consume == '0) ? nodesc_half_q : nodesc_last;
+    rest_start = 1'b0;
+    reset_beats = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (i >= int'(consume) && i < int'(window_count_q)) begin
+        if (window_q[i].beat_first) begin
+          counted = 1'b0;
+        end
+        if (window_q[i].sof) begin
+          rest_start = 1'b1;
+        end
+        if (!counted) begin
+          reset_beats = reset_beats + 1'b1;
+          counted = 1'b1;
+        end
+      end
+    end
+    reset_beats = reset_beats + (WIN_W + 1)'(arrive_plain);
+    if (!srst || srst_q || !nodesc_open || rest_start || arrive_start || stored) begin
+      reset_beats = '0;
+    end
+  end
+
+  assign nodesc_total = (WIN_W + 2)'(nodesc_owed_q) + (WIN_W + 2)'(nodesc_beats) +
+      (WIN_W + 2)'(reset_beats);
   assign nodesc_pulse = (nodesc_total != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nodesc_half_q <= 1'b0;
       nodesc_owed_q <= '0;
+      srst_q <= 1'b0;
     end else if (srst) begin
+      // Beats already dropped still count after the window is flushed.
       nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= '0;
+      nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
+      srst_q <= 1'b1;
     end else begin
       if (consume != '0) begin
         nodesc_half_q <= nodesc_last;
       end
-      nodesc_owed_q <= WIN_W'(nodesc_total - (WIN_W + 1)'(nodesc_pulse));
+      nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
+      srst_q <= 1'b0;
     end
   end
 

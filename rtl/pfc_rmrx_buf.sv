@@ -29,7 +29,12 @@ module pfc_rmrx_buf #(
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
 
-    output logic drop_beat
+    output logic drop_beat,
+
+    // Beats not yet in the window
+    output logic [1:0] arrive_plain,  // in the arrival stages, kept and with no frame start
+    output logic       arrive_start,  // one there holds a frame start
+    output logic       stored         // the buffer RAM holds a beat or one is being read
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -160,12 +165,12 @@ module pfc_rmrx_buf #(
   assign finished_next = finished_q + COUNT_W'(finished_now);
   assign held = accepted_q - finished_next;
   // Beats after a dropped one are discarded here up to the next frame start,
-  // so that they are never held.
+  // so that they are never held and never count as OVERRUN.
   assign arrive_sof = arrive_q[1].ctrl.user.sof[0] ||
       (arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial);
-  assign decide = arrive_valid_q[1] && !srst;
+  assign decide = arrive_valid_q[1] && !srst && (!dead_q || arrive_sof);
   assign drop_beat = decide && (held >= COUNT_W'(BUF_DEPTH));
-  assign accept = decide && !drop_beat && (!dead_q || arrive_sof);
+  assign accept = decide && !drop_beat;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
@@ -206,6 +211,22 @@ module pfc_rmrx_buf #(
       end
     end
   end
+
+  // IN FLIGHT
+  always_comb begin
+    arrive_plain = '0;
+    arrive_start = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (arrive_valid_q[k] && (arrive_q[k].ctrl.user.sof[0] ||
+                                (arrive_q[k].ctrl.user.sof[1] && !arrive_q[k].ctrl.user.partial))) begin
+        arrive_start = 1'b1;
+      end else if (arrive_valid_q[k] && !dead_q && !drop_beat) begin
+        arrive_plain = arrive_plain + 1'b1;
+      end
+    end
+  end
+
+  assign stored = (buf_level_q != '0) || read_pending_q;
 
   // INPUT BUFFER
   // A read or a bypass is started only when its halves fit even if nothing

@@ -574,6 +574,12 @@ module tb_pfc_rmrx;
         $display("model occ beat %0d cycle %0d occ %0d:%s", b, cycle, occupancy, list);
       end
 
+      // Beats after a dropped one are discarded up to the next frame start,
+      // so they are neither held nor counted as OVERRUN.
+      if (dead && !beats[b].user[1] && !(beats[b].user[2] && !beats[b].user[0])) begin
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        continue;
+      end
       // Overrun
       if (occupancy >= int'(CFG.llr_buf_depth)) begin
         exp_overrun++;
@@ -587,10 +593,6 @@ module tb_pfc_rmrx;
         continue;
       end
 
-      if (dead && !beats[b].user[1] && !(beats[b].user[2] && !beats[b].user[0])) begin
-        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
-        continue;
-      end
       dead = 1'b0;
       held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b0});
       count = beats[b].user[0] ? 1 : 2;
@@ -942,8 +944,10 @@ module tb_pfc_rmrx;
   endtask
 
   always @(posedge clk) begin
-    // Nothing may come out of a reset
-    if (quiet && (out_valid || out_close || dec_head_bind || dec_head_lost || |events.pulse)) begin
+    // Nothing may come out of a reset, except NO_DESC counts of beats
+    // dropped before it
+    if (quiet && (out_valid || out_close || dec_head_bind || dec_head_lost ||
+                  |(events.pulse & ~(NUM_CNT'(1) << CNT_NO_DESC)))) begin
       error($sformatf("output during reset: step %b close %b bind %b lost %b events %h", out_valid,
                       out_close, dec_head_bind, dec_head_lost, events.pulse));
     end
@@ -1030,7 +1034,11 @@ module tb_pfc_rmrx;
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
       if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP")) $display("rtl overrun cycle %0d", cycle);
-      got_no_desc += int'(events.pulse[CNT_NO_DESC]);
+      // A NO_DESC count before the first beat of the stream is one of the
+      // stream cut by the reset.
+      if (beats.size() != 0 && cycle >= beats[0].cycle) begin
+        got_no_desc += int'(events.pulse[CNT_NO_DESC]);
+      end
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP")) $display("rtl nodesc cycle %0d", cycle);
       got_underrun += int'(events.pulse[CNT_UNDERRUN]);
       got_short += int'(events.pulse[CNT_DEC_SHORT]);
