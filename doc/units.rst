@@ -80,8 +80,10 @@ pfc_rmrx to pfc_dec_core and pfc_time
   latency, so that it meets the decisions at pfc_dout. Inside pfc_rmrx,
   pfc_rmrx_buf splits beats into a window of halves, each with its TUSER
   bits, arrival cycle and registered comparisons of its tag with the
-  descriptor head and the entry behind it. The decision stage binds frames
-  on those comparisons, at most one take per slot, assembles and
+  descriptor head and the entry behind it. pfc_rmrx_bind holds the
+  comparison age and the drop runs, and pfc_rmrx_chain the chain position
+  and tail length of the head. The decision stage (pfc_rmrx_step) binds
+  frames on those comparisons, at most one take per slot, assembles and
   depunctures each step with the bound descriptor's rate and slot, and
   pfc_rmrx_issue registers the step for its slot.
 

@@ -29,6 +29,7 @@ rtl/pfc_dout.sv
 rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_bind.sv
 rtl/pfc_rmrx_chain.sv
+rtl/pfc_rmrx_step.sv
 rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
 rtl/pfc_tbl_host.sv

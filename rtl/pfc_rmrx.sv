@@ -71,17 +71,14 @@ module pfc_rmrx #(
   localparam int unsigned WINDOW = 16;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
-  localparam int unsigned LEN_W = pfc_pkg::LEN_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
   localparam int unsigned TIME_W = WAIT_W + 1;
   localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
   localparam int unsigned PHASE_W = pfc_pkg::clog2_min1(CFG.t_max);
-  localparam int unsigned T_W = $clog2(CFG.t_max + 1);
   localparam int unsigned M_W = $clog2(CFG.m_max + 1);
   localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
   localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
-  localparam logic [M_W-1:0] SINCE_MAX = M_W'(CFG.m_max);
 
   typedef struct packed {
     logic [HALF_W-1:0] llr;
@@ -128,12 +125,6 @@ module pfc_rmrx #(
     logic [pfc_pkg::OFS_W-1:0] offset;
   } issue_t;
 
-  typedef enum logic [1:0] {
-    ST_IDLE,    // dropping up to the next frame start
-    ST_NODESC,  // dropping a frame that found no descriptor
-    ST_BOUND    // steps of a bound frame
-  } state_e;
-
   // CYCLE COUNT
   logic [TIME_W-1:0] cycle_q;
 
@@ -154,18 +145,6 @@ module pfc_rmrx #(
   logic [1:0] arrive_plain;
   logic arrive_start;
   logic stored;
-  half_t h0;
-  // verilator lint_off UNUSEDSIGNAL
-  half_t h1;  // a v half, its marker and tag are not read
-  half_t h2;
-  half_t h3;
-  half_t h4;
-  // verilator lint_on UNUSEDSIGNAL
-  logic h0_valid;
-  logic h1_valid;
-  logic h2_valid;
-  logic h3_valid;
-  logic h4_valid;
 
   pfc_rmrx_buf #(
       .CFG(CFG),
@@ -193,180 +172,105 @@ module pfc_rmrx #(
       .next_tag      (dec_next.tag)
   );
 
-  assign h0 = window[0];
-  assign h1 = window[1];
-  assign h2 = window[2];
-  assign h3 = window[3];
-  assign h0_valid = (window_count_q != '0);
-  assign h1_valid = (window_count_q > WIN_W'(1));
-  assign h2_valid = (window_count_q > WIN_W'(2));
-  assign h3_valid = (window_count_q > WIN_W'(3));
-  assign h4 = window[4];
-  assign h4_valid = (window_count_q > WIN_W'(4));
-
-
-  // FRAME AND CHAIN STATE
-  state_e state_q;
-  state_e state_next;
-  logic [TAG_W-1:0] frame_tag_q;
-  logic [RECORD_W-1:0] frame_record_q;
-  logic frame_slot_q;
-  pfc_pkg::pfc_rate_e frame_rate_q;
-  logic frame_term_q;
-  logic frame_first_q;
-  logic frame_fresh_q;
-  logic [LEN_W-1:0] data_left_q;
-  logic [TAIL_W-1:0] tail_count_q;
-  logic [1:0] punct_q;
-  logic [PHASE_W-1:0] phase_q;
-  logic [PERIOD_W-1:0] period_q;
-  logic [M_W-1:0] since_q;
-  logic erase_q;
-  logic broken_q;  // steps went missing since the last issued one
-  logic lost_break_q;  // a descriptor was skipped since the last bind
-  logic [PROC_W-1:0] frame_active_q;
-  logic [pfc_pkg::OFS_W-1:0] frame_offset_q;
-
   // STEP DECISION
-  logic tag_equal;
-  logic tag_behind;
   logic bind_now;
   logic lost;
   logic lost_any;
-  logic consume_desc;
+  logic take;
+  logic [1:0] skip_count;
+  logic nodesc_skip;
+  logic state_nodesc;
+  logic nodesc_open;
+  logic go_nodesc;
+  logic drop_g0;
+  logic drop_take;
+  logic plain_drop;
+  logic step_ends;
+  logic bound_ends;
+  logic [2:0] step_halves;
+  logic make_step;
+  logic step_close;
+  logic run_start;
+  logic [TIME_W-1:0] step_arrival;
+  logic step_due;
+  issue_t issue;
+  // verilator lint_off UNUSEDSIGNAL
+  half_t g0;  // window head of the step, for the issue stage
+  half_t g1;
+  logic need_v;
+  // verilator lint_on UNUSEDSIGNAL
   logic [PHASE_W-1:0] start_phase;
   logic [PERIOD_W-1:0] start_period;
   logic [TAIL_W-1:0] tail_now;
   logic [TAIL_W-1:0] head_tail;
-
-  logic f_slot;
-  pfc_pkg::pfc_rate_e f_rate;
-  logic f_term;
-  logic [LEN_W-1:0] f_data_left;
-  logic [TAIL_W-1:0] f_tail_count;
-  logic [1:0] f_punct;
-  logic [PHASE_W-1:0] f_phase;
-  logic [PERIOD_W-1:0] f_period;
-  logic f_first;
-  logic f_fresh;
-  logic [T_W-1:0] f_period_len;
-
-  logic try_step;
-  logic need_v;
-  logic make_step;
-  logic make_close;
-  logic step_end_half;
-  logic step_reveal;
-  logic next_need_v;
-  logic next_sof;
-  logic next_eof;
-  logic next_cut;
-  logic after_sof;  // a frame start follows the next half
-  logic reveal_cut;
-  logic next_valid;
-  logic step_cut;
-  logic step_exp_last;
-  logic step_last;
-  logic step_short;
-  logic step_long;
-  logic step_is_data;
-  logic frame_full;
-  logic running;  // a bound frame still expects steps
-  logic run_need_v;
-  logic end_at_sof;
-  logic end_at_u;
-  logic end_at_u2;
-  logic h0_nodesc;
-  logic nodesc_skip1;
-  logic nodesc_skip2;
-  logic skip2;
-  logic step_ends;
-  logic bound_exp_last;
-  logic bound_ends;
-  logic [2:0] step_halves;
+  logic compare_ok;  // the registered tag comparisons refer to this head
+  logic lost_ahead;
+  logic lost_second;
+  logic [WIN_W-1:0] drop_run;
   logic through;  // the drop runs on through a frame with no descriptor
   logic through_open;  // and that frame goes on past the window
-  logic lost_second;
-  logic [1:0] skip_count;
-  logic close_prev;  // the running frame ends before this cycle's frame start
-  logic bound;
-  logic skip;
-  // verilator lint_off UNUSEDSIGNAL
-  half_t g0;  // first half after a skipped one
-  half_t g1;
-  half_t g2;
-  half_t g3;
-  // verilator lint_on UNUSEDSIGNAL
-  logic g0_valid;
-  logic g1_valid;
-  logic g2_valid;
-  logic g3_valid;
-  logic go_idle;
-  logic go_nodesc;
-  logic go_nodesc_take;  // the same on the registered comparison alone
-  logic drop_take;
-  logic stale_nodesc;
-  logic drop_g0;  // with the halves after it up to the next frame start
-  logic [WIN_W-1:0] drop_run;
-  logic plain_drop;
   logic nodesc_cut;
   logic nodesc_pulse;
-  logic lost_ahead;
-  logic step_broken;
-  logic run_start;
-  logic [TIME_W-1:0] step_arrival;
-  logic step_due;
-  logic compare_ok;  // the registered tag comparisons refer to this head
-  logic [M_W-1:0] step_since;
-  logic step_erase;
+  pfc_pkg::pfc_events_t issue_events;
 
+  pfc_rmrx_step #(
+      .CFG(CFG),
+      .half_t(half_t),
+      .issue_t(issue_t),
+      .WINDOW(WINDOW),
+      .TIME_W(TIME_W)
+  ) u_step (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srst           (srst),
+      .window         (window),
+      .window_count_q (window_count_q),
+      .dec_head       (dec_head),
+      .code           (code),
+      .dec_head_record(dec_head_record),
+      .dec_head_fresh (dec_head_fresh),
+      .dec_head_active(dec_head_active),
+      .dec_head_offset(dec_head_offset),
+      .start_phase    (start_phase),
+      .start_period   (start_period),
+      .head_tail      (head_tail),
+      .tail_now       (tail_now),
+      .compare_ok     (compare_ok),
+      .lost_ahead     (lost_ahead),
+      .lost_second    (lost_second),
+      .drop_run       (drop_run),
+      .through        (through),
+      .through_open   (through_open),
+      .nodesc_cut     (nodesc_cut),
+      .bind_now       (bind_now),
+      .lost           (lost),
+      .lost_any       (lost_any),
+      .take           (take),
+      .skip_count     (skip_count),
+      .nodesc_skip    (nodesc_skip),
+      .state_nodesc   (state_nodesc),
+      .nodesc_open    (nodesc_open),
+      .go_nodesc      (go_nodesc),
+      .drop_g0        (drop_g0),
+      .drop_take      (drop_take),
+      .plain_drop     (plain_drop),
+      .step_ends      (step_ends),
+      .bound_ends     (bound_ends),
+      .step_halves    (step_halves),
+      .consume        (consume),
+      .make_step      (make_step),
+      .step_close     (step_close),
+      .run_start      (run_start),
+      .step_arrival   (step_arrival),
+      .step_due       (step_due),
+      .issue          (issue),
+      .g0             (g0),
+      .g1             (g1),
+      .need_v         (need_v)
+  );
 
-  // Frame state seen by the decision
-  // A frame that has all its steps counts as ended, and a lone half that
-  // ends a beat before a frame start in the same beat is dropped in the same
-  // cycle, so neither costs a step cycle. A running frame cut by a frame
-  // start is closed on the new frame's first step.
-  assign frame_full = (state_q == ST_BOUND) && (data_left_q == '0) && (tail_count_q == tail_now);
-  assign running = (state_q == ST_BOUND) && !frame_full;
-  assign run_need_v = code[frame_slot_q].punct[frame_rate_q][punct_q];
-  assign end_at_sof = running && h0_valid && h0.sof;
-  assign end_at_u = running && h0_valid && !h0.sof && run_need_v && h1_valid && h1.sof;
-  // The half after an ended u can be the dropped rest of a beat that
-  // carries the next frame start.
-  assign end_at_u2 = running && h0_valid && !h0.sof && run_need_v && (h0.eof || h0.cut) &&
-      h1_valid && !h1.sof && h1.beat_first && h2_valid && h2.sof && !h2.beat_first;
-  assign close_prev = end_at_sof || end_at_u || end_at_u2;
-  assign bound = running && !close_prev;
-  assign skip = (!running && h0_valid && !h0.sof && h1_valid && !h1.beat_first && h1.sof) ||
-      end_at_u;
-  // A frame of one or two halves with no descriptor before the next frame
-  // start is dropped in the same cycle, since its compare takes no
-  // descriptor.
-  assign h0_nodesc = compare_ok && !h0.match && !h0.behind;
-  assign nodesc_skip1 = h0_valid && h0.sof && h0_nodesc && h1_valid && h1.sof;
-  assign nodesc_skip2 = h0_valid && h0.sof && h0_nodesc && h1_valid && !h1.sof && h2_valid &&
-      h2.sof;
-  assign skip2 = end_at_u2 || nodesc_skip2;
-  assign skip_count = skip2 ? 2'd2 : 2'(skip || nodesc_skip1);
-  assign g0 = skip2 ? h2 : (skip_count == 2'd1) ? h1 : h0;
-  assign g1 = skip2 ? h3 : (skip_count == 2'd1) ? h2 : h1;
-  assign g2 = skip2 ? h4 : (skip_count == 2'd1) ? h3 : h2;
-  assign g3 = skip2 ? window[5] : (skip_count == 2'd1) ? h4 : h3;
-  assign g0_valid = h0_valid;
-  assign g1_valid = skip2 ? h3_valid : (skip_count == 2'd1) ? h2_valid : h1_valid;
-  assign g2_valid = skip2 ? h4_valid : (skip_count == 2'd1) ? h3_valid : h2_valid;
-  assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
-      h3_valid;
-
-  assign lost_any = lost || lost_second;
-
-  // The registered comparisons fail to hold only when the head was not
-  // shown in the previous cycle. Such a descriptor is not yet open, so the
-  // frame start has none.
-  assign stale_nodesc = !compare_ok;
-  assign go_nodesc_take = g0_valid && !bound && g0.sof && compare_ok && !g0.match && !g0.behind;
-  assign tag_equal = compare_ok && g0.match;
-  assign tag_behind = compare_ok && g0.behind;
+  assign dec_head_bind = bind_now && !srst;
+  assign dec_head_lost = lost_any && !srst;
 
   // Chain position of the head descriptor
   pfc_rmrx_chain #(
@@ -386,7 +290,7 @@ module pfc_rmrx #(
       .next_len_mod    (dec_next_len_mod),
       .period_len      ({code[1].t, code[0].t}),
       .head_bind       (bind_now),
-      .head_take       (consume_desc),
+      .head_take       (take),
       .rd_slot         (rd_slot),
       .rd_phase        (rd_phase),
       .rd_tail         (rd_row.tail),
@@ -395,113 +299,6 @@ module pfc_rmrx #(
       .head_tail       (head_tail),
       .tail_now        (tail_now)
   );
-
-  always_comb begin
-    bind_now = 1'b0;
-    lost = 1'b0;
-    try_step = 1'b0;
-    make_step = 1'b0;
-    make_close = 1'b0;
-    go_idle = 1'b0;
-    go_nodesc = 1'b0;
-    drop_g0 = 1'b0;
-    need_v = 1'b0;
-
-    // Frame of the step, from the head when it binds in this cycle
-    if (!bound) begin
-      f_slot = dec_head.slot;
-      f_rate = dec_head.rate;
-      f_term = dec_head.term;
-      f_data_left = dec_head.length;
-      f_tail_count = '0;
-      f_punct = '0;
-      f_phase = start_phase;
-      f_period = start_period;
-      f_first = 1'b1;
-      f_fresh = dec_head_fresh;
-    end else begin
-      f_slot = frame_slot_q;
-      f_rate = frame_rate_q;
-      f_term = frame_term_q;
-      f_data_left = data_left_q;
-      f_tail_count = tail_count_q;
-      f_punct = punct_q;
-      f_phase = phase_q;
-      f_period = period_q;
-      f_first = frame_first_q;
-      f_fresh = frame_fresh_q;
-    end
-    f_period_len = code[f_slot].t;
-
-    if (g0_valid) begin
-      if (bound) begin
-        try_step = 1'b1;
-      end else if (g0.sof) begin
-        if (tag_equal) begin
-          try_step = 1'b1;
-        end else if (tag_behind) begin
-          lost = 1'b1;
-        end else if ((compare_ok && !g0.match && !g0.behind) || stale_nodesc) begin
-          drop_g0   = 1'b1;
-          go_nodesc = 1'b1;
-        end
-      end else begin
-        drop_g0 = 1'b1;
-      end
-    end
-
-    // Step assembly
-    need_v = code[f_slot].punct[f_rate][f_punct];
-    if (try_step) begin
-      if (need_v && (g0.eof || g0.cut || (g1_valid && g1.sof))) begin
-        // The u half has no v, so the frame ends at its previous step.
-        bind_now = !bound;
-        make_close = 1'b1;
-        drop_g0 = 1'b1;
-        go_idle = 1'b1;
-      end else if ((!need_v || g1_valid) && step_due) begin
-        bind_now  = !bound;
-        make_step = 1'b1;
-      end
-    end
-
-    // Only a first step can carry the close, anything else closes alone.
-    // A descriptor compare with no step can still go with the lone close.
-    if (close_prev && !make_step) begin
-      bind_now = 1'b0;
-      make_close = 1'b1;
-      go_idle = !go_nodesc;
-      drop_g0 = go_nodesc;
-    end
-
-    // The frame start at the head of the window is settled first
-    if (g0_valid && (!g0.sof || go_nodesc_take) && !close_prev && lost_ahead) begin
-      lost = 1'b1;
-    end
-
-  end
-
-  // Frame state after this cycle
-  always_comb begin
-    state_next = state_q;
-    if (through) begin
-      state_next = (through_open && !nodesc_cut) ? ST_NODESC : ST_IDLE;
-    end else if (step_ends || go_idle) begin
-      state_next = ST_IDLE;
-    end else if (bind_now) begin
-      state_next = ST_BOUND;
-    end else if (go_nodesc) begin
-      state_next = nodesc_cut ? ST_IDLE : ST_NODESC;
-    end else if (frame_full || (plain_drop && nodesc_cut)) begin
-      state_next = ST_IDLE;
-    end
-  end
-
-  // Dropped halves
-  assign plain_drop = drop_g0 && !g0.sof;
-  assign drop_take = (close_prev && !make_step) ? go_nodesc_take :
-      ((g0_valid && !bound && (!g0.sof || go_nodesc_take)) ||
-       (try_step && need_v && (g0.eof || g0.cut || (g1_valid && g1.sof))));
 
   pfc_rmrx_bind #(
       .half_t(half_t),
@@ -517,11 +314,11 @@ module pfc_rmrx #(
       .next_tag      (dec_next.tag),
       .window        (window),
       .skip_count    (skip_count),
-      .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
-      .state_nodesc  (state_q == ST_NODESC),
+      .nodesc_skip   (nodesc_skip),
+      .state_nodesc  (state_nodesc),
       .bind_now      (bind_now),
       .lost          (lost),
-      .take          (consume_desc),
+      .take          (take),
       .go_nodesc     (go_nodesc),
       .drop_g0       (drop_g0),
       .drop_take     (drop_take),
@@ -530,7 +327,7 @@ module pfc_rmrx #(
       .bound_ends    (bound_ends),
       .step_halves   (step_halves),
       .consume       (consume),
-      .nodesc_open   (state_next == ST_NODESC),
+      .nodesc_open   (nodesc_open),
       .arrive_plain  (arrive_plain),
       .arrive_start  (arrive_start),
       .stored        (stored),
@@ -543,165 +340,6 @@ module pfc_rmrx #(
       .nodesc_cut    (nodesc_cut),
       .nodesc_pulse  (nodesc_pulse)
   );
-  assign step_end_half = need_v ? (g1.eof || g1.cut) : (g0.eof || g0.cut);
-
-  // Lookahead
-  // A frame start in the half after the step, or an end or a cut on a u half
-  // there that needs its v, ends the frame at this step, so the step carries
-  // the end instead of a close. The half is there when its beat came no
-  // later than the step's slot.
-  assign next_sof = need_v ? g2.sof : g1.sof;
-  assign next_eof = need_v ? g2.eof : g1.eof;
-  assign next_cut = need_v ? g2.cut : g1.cut;
-  assign next_valid = need_v ? g2_valid : g1_valid;
-  assign next_need_v = code[f_slot].punct[f_rate][(f_punct==2'(f_rate))?2'd0 : f_punct+2'd1];
-  assign after_sof = need_v ? (g3_valid && g3.sof) : (g2_valid && g2.sof);
-  assign step_reveal = next_valid && !step_end_half &&
-      (next_sof || ((next_eof || next_cut || after_sof) && next_need_v));
-  assign reveal_cut = step_reveal && !next_sof && !next_eof && next_cut;
-  assign step_cut = need_v ? g1.cut : g0.cut;
-  assign step_is_data = (f_data_left != '0);
-  assign step_exp_last = step_is_data ?
-      ((f_data_left == LEN_W'(1)) &&
-       (!f_term || (bind_now ? (head_tail == '0) : (tail_now == '0)))) :
-      ((f_tail_count + 1'b1) == tail_now);
-  assign step_last = step_exp_last || step_end_half || step_reveal;
-  // A cut after the expected last step leaves the frame long.
-  assign step_long = step_exp_last && !(need_v ? g1.eof : g0.eof);
-  assign step_short = !step_exp_last && (step_end_half || step_reveal);
-  assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
-  assign run_start = (f_fresh && f_first) || step_broken;
-  assign step_arrival = need_v ? g1.arrival : g0.arrival;
-  assign step_since = (f_fresh && f_first) ? '0 : step_broken ? '0 : since_q;
-  assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
-
-  // Excess after a frame end
-  assign step_ends = make_step && step_last;
-
-  // The same for a frame bound before this cycle. A descriptor compare that
-  // looks past the step's frame end uses this one, so that the head length
-  // never reaches a take.
-  assign bound_exp_last = (data_left_q != '0) ?
-      ((data_left_q == LEN_W'(1)) && (!frame_term_q || (tail_now == '0))) :
-      ((tail_count_q + 1'b1) == tail_now);
-  assign bound_ends = bound && make_step && (bound_exp_last || step_end_half || step_reveal);
-  assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
-  assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
-      WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
-      make_step ? WIN_W'(2) : WIN_W'(0));
-  assign consume_desc = bind_now || lost_any;
-  assign dec_head_bind = bind_now && !srst;
-  assign dec_head_lost = lost_any && !srst;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      frame_first_q <= 1'b0;
-      frame_fresh_q <= 1'b0;
-      data_left_q <= '0;
-      tail_count_q <= '0;
-      punct_q <= '0;
-      phase_q <= '0;
-      period_q <= '0;
-      since_q <= '0;
-      erase_q <= 1'b0;
-      broken_q <= 1'b0;
-      lost_break_q <= 1'b0;
-      frame_active_q <= '0;
-      frame_offset_q <= '0;
-      frame_tag_q <= '0;
-      frame_record_q <= '0;
-      frame_slot_q <= 1'b0;
-      frame_rate_q <= pfc_pkg::RATE_1_2;
-      frame_term_q <= 1'b0;
-    end else if (srst) begin
-      state_q <= ST_IDLE;
-      broken_q <= 1'b0;
-      lost_break_q <= 1'b0;
-      since_q <= '0;
-      erase_q <= 1'b0;
-    end else begin
-      // Descriptor taken or skipped
-      if (lost_any) begin
-        lost_break_q <= 1'b1;
-      end
-
-      if (bind_now) begin
-        frame_tag_q <= dec_head.tag;
-        frame_record_q <= dec_head_record;
-        frame_slot_q <= dec_head.slot;
-        frame_rate_q <= dec_head.rate;
-        frame_term_q <= dec_head.term;
-        frame_active_q <= dec_head_active;
-        frame_offset_q <= dec_head_offset;
-        lost_break_q <= 1'b0;
-        if (dec_head_fresh) begin
-          broken_q <= 1'b0;
-        end
-      end
-
-      // Step counters
-      if (make_step) begin
-        frame_first_q <= 1'b0;
-        frame_fresh_q <= 1'b0;
-        punct_q <= (f_punct == 2'(f_rate)) ? 2'd0 : f_punct + 2'd1;
-        phase_q <= (T_W'(f_phase) + 1'b1 == f_period_len) ? '0 : f_phase + 1'b1;
-        period_q <= (T_W'(f_phase) + 1'b1 == f_period_len) ? f_period + 1'b1 : f_period;
-        since_q <= (step_since == SINCE_MAX) ? step_since : step_since + 1'b1;
-        erase_q <= step_erase && (step_since + 1'b1 != SINCE_MAX);
-        broken_q <= 1'b0;
-        if (step_is_data) begin
-          data_left_q  <= f_data_left - 1'b1;
-          tail_count_q <= '0;
-        end else begin
-          data_left_q  <= '0;
-          tail_count_q <= f_tail_count + 1'b1;
-        end
-      end else if (bind_now) begin
-        frame_first_q <= 1'b1;
-        frame_fresh_q <= dec_head_fresh;
-      end
-
-      state_q <= state_next;
-      if ((make_step && step_short) || make_close) begin
-        broken_q <= 1'b1;
-      end
-
-    end
-  end
-
-  // STAGE B INPUT
-  issue_t issue;
-  pfc_pkg::pfc_events_t issue_events;
-
-  always_comb begin
-    issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
-    issue.close_overrun = close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
-        (g0.cut && !g0.eof);
-    issue.last = step_last;
-    issue.short_frame = step_short || make_close;
-    issue.long_frame = step_long;
-    issue.last_data = step_is_data && (f_data_left == LEN_W'(1));
-    issue.tail = !step_is_data;
-    issue.need_v = need_v;
-    issue.marker = g0.mrk;
-    issue.fresh = f_fresh && f_first;
-    issue.first = f_first;
-    issue.erase = step_erase && (step_since != SINCE_MAX);
-    issue.since = step_since;
-    issue.llr_u = g0.llr;
-    issue.llr_v = g1.llr;
-    issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
-    issue.record = (bound || (close_prev && !make_step)) ? frame_record_q : dec_head_record;
-    issue.slot = f_slot;
-    issue.rate = f_rate;
-    issue.term = (close_prev && !make_step) ? frame_term_q : f_term;
-    issue.punct = f_punct;
-    issue.phase = f_phase;
-    issue.period = f_period;
-    issue.active = bind_now ? dec_head_active : frame_active_q;
-    issue.offset = bind_now ? dec_head_offset : frame_offset_q;
-  end
 
   pfc_rmrx_issue #(
       .CFG(CFG),
@@ -716,7 +354,7 @@ module pfc_rmrx #(
       .in_arrival       (step_arrival),
       .in_due           (step_due),
       .in_step          (make_step),
-      .in_close         (make_close || (make_step && close_prev)),
+      .in_close         (step_close),
       .in_issue         (issue),
       .drop_beat        (drop_beat),
       .nodesc_pulse     (1'b0),
@@ -749,10 +387,6 @@ module pfc_rmrx #(
   end
 
   // ASSERTIONS
-
-
-
-
   a_bind_head :
   assert property (@(posedge clk) disable iff (!rst_n) dec_head_bind || dec_head_lost |->
       dec_head_valid)
@@ -765,7 +399,6 @@ module pfc_rmrx #(
   a_close_first_step :
   assert property (@(posedge clk) disable iff (!rst_n) out_close && out_valid |-> out_step.ctx.first)
   else $error("pfc_rmrx: close carried on a step that does not start a frame");
-
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
