@@ -619,8 +619,8 @@ the step's place in the stream. A beat is sent when its half 1 is filled,
 or one cycle after its half 0 when it is flushed as a partial beat, so a
 step that ends in half 0 was placed one cycle before its beat. A stream
 packed at line rate, with or without idle cycles between chains, therefore
-gets s(k) = n(k) = p(k) + P for every step unless the spacing of
-descriptor takes below holds a first step back. It has no gap and no wait,
+gets s(k) = n(k) = p(k) + P for every step unless a lost-descriptor
+comparison below holds a first step back. It has no gap and no wait,
 and a continuously packed stream has no idle slot across chain boundaries.
 
 Steps of one run whose slots are not consecutive leave a gap, which
@@ -647,7 +647,9 @@ in which it acts on the result. This adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
   comparisons run in order, one per slot, starting no earlier than slot c,
-  with c the cycle in which the beat holding its frame start is taken.
+  with c the cycle in which the beat holding its frame start is taken. The
+  bind comes after the last of them, so a lost descriptor can hold the
+  frame's first step back by one slot, and the wait field carries it.
 - At most one descriptor is taken (bound or completed as lost) in a slot,
   and takes can follow each other in consecutive slots. A frame start that
   has no descriptor takes none and is dropped without waiting for a slot.

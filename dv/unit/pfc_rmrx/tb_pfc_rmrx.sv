@@ -1228,8 +1228,9 @@ module tb_pfc_rmrx;
     start_run();
     finish(name);
 
-    // A packed stream has no gap and no wait, so the model must not expect any.
-    if (paced) begin
+    // A packed stream has no gap and no wait, so the model must not expect
+    // any. A lost descriptor can hold the next frame back by one slot.
+    if (paced && kind != DIR_LOST_RATE) begin
       foreach (expected[i]) begin
         if (!expected[i].close && (expected[i].wait_cycles != 0 || expected[i].underrun)) begin
           error($sformatf("model expects wait %0d, underrun %b for a packed step of tag %h",
