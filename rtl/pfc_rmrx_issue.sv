@@ -55,7 +55,7 @@ module pfc_rmrx_issue #(
 
   logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
   logic [TIME_W-1:0] run_need;  // least slot age of a run start
-  logic [TIME_W-1:0] run_wait;  // slot minus p + P
+  logic [TIME_W-1:0] run_wait;  // slot minus p(k) - P
   logic [TIME_W-1:0] nominal_lag_q;  // slot minus the nominal slot of the last step
   logic [TIME_W-1:0] lag_wait;
   logic [TIME_W-1:0] step_wait;
