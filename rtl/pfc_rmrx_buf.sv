@@ -18,19 +18,18 @@ module pfc_rmrx_buf #(
     input logic [        pfc_pkg::PK_USER_W-1:0] s_llr_tuser,
     input logic                                  s_llr_tvalid,
 
-    // Descriptor head, compared with every held frame start
+    // Descriptor head and the entry behind it, compared with every held frame start
     input logic                      head_valid,
     input logic [pfc_pkg::TAG_W-1:0] head_tag,
+    input logic                      next_valid,
+    input logic [pfc_pkg::TAG_W-1:0] next_tag,
 
     // Window toward the decision
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
 
-    // Accepted beat and drops
-    output logic drop_beat,
-    output logic arrive_first,  // accepted with a frame start and none stored before it
-    output logic arrive_behind  // its tag against the head of the previous cycle
+    output logic drop_beat
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -47,14 +46,19 @@ module pfc_rmrx_buf #(
 
   // The comparisons are registered with the halves, so the decision acts on
   // the head of the previous cycle and the head never reaches a counter.
-  function automatic logic tag_behind(input logic [TAG_W-1:0] tag);
+  function automatic logic [1:0] compare(input logic [TAG_W-1:0] tag, input logic valid,
+                                         input logic [TAG_W-1:0] desc_tag);
     logic [TAG_W-1:0] distance;
-    distance = tag - head_tag;
-    return head_valid && (distance != '0) && !distance[TAG_W-1];
+    distance = tag - desc_tag;
+    return {valid && (distance != '0) && !distance[TAG_W-1], valid && (distance == '0)};
   endfunction
 
-  function automatic logic [1:0] compare(input logic [TAG_W-1:0] tag);
-    return {tag_behind(tag), head_valid && (tag == head_tag)};
+  function automatic half_t with_compare(input half_t half);
+    half_t result;
+    result = half;
+    {result.behind, result.match} = compare(half.tag, head_valid, head_tag);
+    {result.behind_next, result.match_next} = compare(half.tag, next_valid, next_tag);
+    return result;
   endfunction
 
   // Packed-stream TUSER, bit 0 (partial) last
@@ -81,18 +85,8 @@ module pfc_rmrx_buf #(
   // ARRIVAL STAGES
   // A beat is stored two cycles after it is taken, once the decisions that
   // tell whether the buffer can hold it are made.
-  beat_t arrive_q         [2];
-  logic  arrive_valid_q   [2];
-  logic  arrive_behind_q;
-
-  // A one-half frame in half 0 that has no descriptor takes nothing from the
-  // head, so the frame starting in half 1 is compared instead.
-  logic  arrive_sof0_skip;
-
-  assign arrive_sof0_skip = arrive_q[0].ctrl.user.sof[0] && arrive_q[0].ctrl.user.sof[1] &&
-      !arrive_q[0].ctrl.user.partial && !tag_behind(
-      arrive_q[0].ctrl.user.tag0
-  ) && (arrive_q[0].ctrl.user.tag0 != head_tag || !head_valid);
+  beat_t arrive_q      [2];
+  logic  arrive_valid_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,11 +104,6 @@ module pfc_rmrx_buf #(
         ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, cut: 1'b0}
     };
     arrive_q[1] <= arrive_q[0];
-    arrive_behind_q <= arrive_sof0_skip ? tag_behind(
-        arrive_q[0].ctrl.user.tag1
-    ) : tag_behind(
-        arrive_q[0].ctrl.user.sof[0] ? arrive_q[0].ctrl.user.tag0 : arrive_q[0].ctrl.user.tag1
-    );
   end
 
   // BUFFER AND WINDOW SIGNALS
@@ -128,8 +117,6 @@ module pfc_rmrx_buf #(
   beat_ctrl_t                   read_ctrl_q;
   logic                         read_pending_q;
   logic                         bypass;
-  logic       [RAM_LEVEL_W-1:0] ram_sof_q;  // stored beats with a frame start
-  logic                         read_sof;
   half_t                        window_next                                          [   WINDOW];
   logic       [            2:0] append_count;
   half_t                        append_half                                          [        4];
@@ -220,14 +207,6 @@ module pfc_rmrx_buf #(
     end
   end
 
-  // Frame start seen on arrival
-  logic pending_sof;
-
-  assign pending_sof = read_pending_q && (read_ctrl_q.user.sof[0] ||
-      (read_ctrl_q.user.sof[1] && !read_ctrl_q.user.partial));
-  assign arrive_behind = arrive_behind_q;
-  assign arrive_first = accept && arrive_sof && !pending_sof && (ram_sof_q == '0);
-
   // INPUT BUFFER
   // A read or a bypass is started only when its halves fit even if nothing
   // is consumed meanwhile, so the window never overflows.
@@ -235,8 +214,6 @@ module pfc_rmrx_buf #(
   assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign buf_write = accept && !bypass;
-  assign read_sof = buf_read && (buf_ctrl_q[buf_rd_q].user.sof[0] ||
-      (buf_ctrl_q[buf_rd_q].user.sof[1] && !buf_ctrl_q[buf_rd_q].user.partial));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,18 +221,15 @@ module pfc_rmrx_buf #(
       buf_rd_q <= '0;
       buf_level_q <= '0;
       read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
     end else if (srst) begin
       buf_wr_q <= '0;
       buf_rd_q <= '0;
       buf_level_q <= '0;
       read_pending_q <= 1'b0;
-      ram_sof_q <= '0;
     end else begin
       if (buf_write) begin
         buf_wr_q <= (buf_wr_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_wr_q + 1'b1;
       end
-      ram_sof_q <= ram_sof_q + RAM_LEVEL_W'(buf_write && arrive_sof) - RAM_LEVEL_W'(read_sof);
       if (buf_read) begin
         buf_rd_q <= (buf_rd_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_rd_q + 1'b1;
       end
@@ -303,8 +277,7 @@ module pfc_rmrx_buf #(
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
-    {half.behind, half.match} = compare(half.tag);
-    return half;
+    return with_compare(half);
   endfunction
 
   always_comb begin
@@ -324,11 +297,11 @@ module pfc_rmrx_buf #(
   end
 
 
-  logic [1:0] window_compare[WINDOW];
+  half_t window_compare[WINDOW];
 
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
-      window_compare[i] = compare(window_q[i].tag);
+      window_compare[i] = with_compare(window_q[i]);
     end
   end
 
@@ -336,12 +309,10 @@ module pfc_rmrx_buf #(
     int kept;
     kept = int'(window_count_q) - int'(consume);
     for (int slot = 0; slot < WINDOW; slot++) begin
-      window_next[slot] = window_q[slot];
-      {window_next[slot].behind, window_next[slot].match} = window_compare[slot];
+      window_next[slot] = window_compare[slot];
       for (int from = slot; from < WINDOW; from ++) begin
         if (slot < kept && from == slot + int'(consume)) begin
-          window_next[slot] = window_q[from];
-          {window_next[slot].behind, window_next[slot].match} = window_compare[from];
+          window_next[slot] = window_compare[from];
         end
       end
       for (int k = 0; k < 4; k++) begin

@@ -90,6 +90,7 @@ module pfc_top #(
   logic [7:0] enc_cmpl_free;
   logic [7:0] dec_cmpl_free;
   logic enc_srst;
+  logic enc_srst_next;
   logic dec_srst;
   logic [PROC_W-1:0] dec_active;
   logic [pfc_pkg::OFS_W-1:0] dec_offset;
@@ -134,6 +135,10 @@ module pfc_top #(
   logic [pfc_pkg::PERIOD_W-1:0] dec_head_len_periods;
   logic [PROC_W-1:0] dec_head_active;
   logic [pfc_pkg::OFS_W-1:0] dec_head_offset;
+  logic dec_next_valid;
+  desc_t dec_next;
+  logic dec_next_fresh;
+  logic [PHASE_W-1:0] dec_next_len_mod;
   logic dec_head_bind;
   logic dec_head_lost;
   logic llr_valid;
@@ -274,6 +279,7 @@ module pfc_top #(
       .slot_locked(slot_locked),
       .slot_generation(slot_generation),
       .enc_srst(enc_srst),
+      .enc_srst_next(enc_srst_next),
       .dec_srst(dec_srst),
       .dec_active(dec_active),
       .dec_offset(dec_offset),
@@ -336,6 +342,7 @@ module pfc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .enc_srst(enc_srst),
+      .enc_srst_next(enc_srst_next),
       .dec_srst(dec_srst),
       .dec_cfg_active(dec_active),
       .dec_cfg_offset(dec_offset),
@@ -383,6 +390,10 @@ module pfc_top #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .dec_frame_done(dec_frame_done),
@@ -420,6 +431,7 @@ module pfc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .srst(enc_srst),
+      .srst_next(enc_srst_next),
       .in_valid(code_step_valid),
       .in_ready(code_step_ready),
       .in_step(code_step),
@@ -453,6 +465,10 @@ module pfc_top #(
       .dec_head_len_periods(dec_head_len_periods),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
+      .dec_next_valid(dec_next_valid),
+      .dec_next(dec_next),
+      .dec_next_fresh(dec_next_fresh),
+      .dec_next_len_mod(dec_next_len_mod),
       .dec_head_bind(dec_head_bind),
       .dec_head_lost(dec_head_lost),
       .rd_slot(rd_slot[RD_RMRX]),

@@ -285,14 +285,19 @@ class Checker:
         # latency of a beat completed by an information step
         if last_half.info_cycle is not None:
             start = last_half.info_cycle
-            if not any(c in self.coded_low for c in range(start, cycle)):
+            if not any(c in self.coded_low for c in range(start - pm.READY_AHEAD, cycle)):
                 self.latency_checked += 1
                 expected = pm.LAT_ENC + (1 if user["partial"] else 0)
                 if cycle - start != expected:
                     self.fail(cycle, f"encoder latency from the info beat at {start}", expected, cycle - start)
 
         # flush only when the next step is not ready
-        if user["partial"] and self.enc.halves:
+        stalled = False
+        if pm.FLUSH_IN_STALL:
+            # A half beat flushed during a stall waits behind the stalled beat, so its flush cycle is not seen.
+            start = last_half.info_cycle - 1 if last_half.info_cycle is not None else cycle - 16
+            stalled = any(c in self.coded_low for c in range(start, cycle))
+        if user["partial"] and self.enc.halves and not stalled:
             shown = cycle
             while shown - 1 in self.cstall:
                 shown -= 1
@@ -457,13 +462,20 @@ class Checker:
                     self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
 
     def full_rate(self):
-        """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs."""
+        """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.
+
+        With +BURSTS=1 the line-rate traffic comes in bursts, so a step must take the slot right after the
+        previous step only when its last LLR was in by then. +LOST=n expects exactly n lost descriptors.
+        """
+        bursts = self.plus.get("BURSTS") == "1"
+        lost = int(self.plus.get("LOST", "0"))
         if self.dec.gaps:
             self.fail(0, f"UNDERRUN events at full line rate (first before {self.describe_step(self.dec.gaps[0])})", 0,
                       len(self.dec.gaps))
-        for counter, name in ((pm.CNT_OVERRUN, "OVERRUN"), (pm.CNT_NO_DESC, "NO_DESC"), (pm.CNT_DEC_LOST, "DEC_LOST")):
-            if self.totals[counter]:
-                self.fail(0, f"{name} events at full line rate", 0, self.totals[counter])
+        for counter, name, allowed in ((pm.CNT_OVERRUN, "OVERRUN", 0), (pm.CNT_NO_DESC, "NO_DESC", 0),
+                                       (pm.CNT_DEC_LOST, "DEC_LOST", lost)):
+            if self.totals[counter] != allowed:
+                self.fail(0, f"{name} events at full line rate", allowed, self.totals[counter])
         for frame in self.dec.frames:
             if frame.record.status & pm.ST_ERRORS:
                 self.fail(frame.record.done_cycle, f"record of frame tag {frame.desc.tag:04x} at full line rate",
@@ -478,7 +490,7 @@ class Checker:
         # steps enter the decoder one per cycle across frame boundaries
         steps = sorted((step for frame in self.dec.frames for step in frame.steps), key=lambda step: step.slot)
         for before, after in zip(steps, steps[1:]):
-            if after.slot != before.slot + 1:
+            if after.slot != before.slot + 1 and not (bursts and after.arrival > before.slot + 1):
                 self.fail(after.slot + pm.HEAD, f"decoder entry of {self.describe_step(after)}",
                           f"slot {before.slot + 1}, right after {self.describe_step(before)}", f"slot {after.slot}")
 
