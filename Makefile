@@ -47,10 +47,13 @@ elab:
 	@yosys -q -l $(BUILD)/elab/head_cone.log syn/head_cone.ys \
 	  > /dev/null || { tail -20 $(BUILD)/elab/head_cone.log; exit 1; }
 
-# Encoder-path stream outputs must come straight from flops. The nets are
-# taken before the static test-path muxes of pfc_bist, which follow them up to
-# the ports. Each net must exist, so a renamed net fails the check.
-REGISTERED_NETS := tx_info_tready tx_coded_tvalid tx_coded_tlast tx_coded_tdata tx_coded_tuser
+# Encoder-path stream outputs and the AXI4-Lite response channels must come
+# straight from flops. The stream nets are taken before the static test-path
+# muxes of pfc_bist, which follow them up to the ports. Each net must exist,
+# so a renamed net fails the check. The AXI4-Lite readies keep their AND with
+# rst_n and are not listed.
+REGISTERED_NETS := tx_info_tready tx_coded_tvalid tx_coded_tlast tx_coded_tdata tx_coded_tuser \
+	s_axil_bvalid s_axil_bresp s_axil_rvalid s_axil_rresp s_axil_rdata
 FLOP_TYPES := \$$dff,\$$adff,\$$aldff,\$$dffsr,\$$dffe,\$$adffe,\$$aldffe,\$$dffsre,\$$sdff,\$$sdffe,\$$sdffce
 PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_top.$(net); select -assert-none w:u_top.$(net) %ci*:-$(FLOP_TYPES) t:* %i;)
 

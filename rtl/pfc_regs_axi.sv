@@ -45,17 +45,11 @@ module pfc_regs_axi (
     logic [31:0] data;
   } axi_wbeat_t;
 
-  typedef struct packed {
-    logic [1:0]  resp;
-    logic [31:0] data;
-  } axi_rbeat_t;
-
   // CHANNEL BUFFERS
-  // Two entries per channel keep every ready a flop output and still take
-  // one transfer per cycle.
+  // Two entries per channel take one transfer per cycle. The request
+  // channels use FIFOs, and each response channel has an output register
+  // and one skid entry so that its valid and payload come from flops.
   axi_wbeat_t w_beat;
-  axi_rbeat_t r_beat;
-  logic [1:0] b_resp;
   logic aw_in_ready;
   logic w_in_ready;
   logic ar_in_ready;
@@ -101,22 +95,6 @@ module pfc_regs_axi (
 
   pfc_fifo #(
       .DEPTH (2),
-      .data_t(logic [1:0])
-  ) u_b_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (write_exec),
-      .in_ready (b_in_ready),
-      .in_data  (write_resp),
-      .out_valid(s_axil_bvalid),
-      .out_ready(s_axil_bready),
-      .out_data (b_resp),
-      .level    ()
-  );
-
-  pfc_fifo #(
-      .DEPTH (2),
       .data_t(axi_addr_t)
   ) u_ar_fifo (
       .clk      (clk),
@@ -131,32 +109,85 @@ module pfc_regs_axi (
       .level    ()
   );
 
-  pfc_fifo #(
-      .DEPTH (2),
-      .data_t(axi_rbeat_t)
-  ) u_r_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (read_exec),
-      .in_ready (r_in_ready),
-      .in_data  ({read_resp, read_data}),
-      .out_valid(s_axil_rvalid),
-      .out_ready(s_axil_rready),
-      .out_data (r_beat),
-      .level    ()
-  );
-
   // verilator lint_on PINCONNECTEMPTY
 
+  // The readies keep an AND with rst_n, because no transfer may be taken in
+  // reset and every channel must take one in the first cycle after it.
   assign s_axil_awready = aw_in_ready && rst_n;
-  assign s_axil_wready = w_in_ready && rst_n;
+  assign s_axil_wready  = w_in_ready && rst_n;
   assign s_axil_arready = ar_in_ready && rst_n;
-  // The FIFO storage is not reset, so the response bits are forced to OKAY
-  // while their valid is low to keep these outputs known from reset on.
-  assign s_axil_bresp = s_axil_bvalid ? b_resp : 2'b00;
-  assign s_axil_rdata = r_beat.data;
-  assign s_axil_rresp = s_axil_rvalid ? r_beat.resp : 2'b00;
+
+  // B CHANNEL
+  logic       b_valid_q;
+  logic [1:0] b_resp_q;
+  logic       b_skid_valid_q;
+  logic [1:0] b_skid_resp_q;
+
+  assign b_in_ready = !b_skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_resp_q <= '0;
+      b_skid_valid_q <= 1'b0;
+      b_skid_resp_q <= '0;
+    end else if (!b_valid_q || s_axil_bready) begin
+      b_valid_q <= b_skid_valid_q || write_exec;
+      if (b_skid_valid_q || write_exec) begin
+        b_resp_q <= b_skid_valid_q ? b_skid_resp_q : write_resp;
+      end
+      b_skid_valid_q <= 1'b0;
+    end else if (write_exec) begin
+      b_skid_valid_q <= 1'b1;
+      b_skid_resp_q  <= write_resp;
+    end
+  end
+
+  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bresp  = b_resp_q;
+
+  // R CHANNEL
+  logic        r_valid_q;
+  logic [ 1:0] r_resp_q;
+  logic [31:0] r_data_q;
+  logic        r_skid_valid_q;
+  logic [ 1:0] r_skid_resp_q;
+  logic [31:0] r_skid_data_q;
+
+  assign r_in_ready = !r_skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_resp_q <= '0;
+      r_skid_valid_q <= 1'b0;
+      r_skid_resp_q <= '0;
+    end else if (!r_valid_q || s_axil_rready) begin
+      r_valid_q <= r_skid_valid_q || read_exec;
+      if (r_skid_valid_q || read_exec) begin
+        r_resp_q <= r_skid_valid_q ? r_skid_resp_q : read_resp;
+      end
+      r_skid_valid_q <= 1'b0;
+    end else if (read_exec) begin
+      r_skid_valid_q <= 1'b1;
+      r_skid_resp_q  <= read_resp;
+    end
+  end
+
+  // Read data carries no reset
+  always_ff @(posedge clk) begin
+    if (!r_valid_q || s_axil_rready) begin
+      if (r_skid_valid_q || read_exec) begin
+        r_data_q <= r_skid_valid_q ? r_skid_data_q : read_data;
+      end
+    end else if (read_exec) begin
+      r_skid_data_q <= read_data;
+    end
+  end
+
+  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rdata = r_data_q;
+  assign s_axil_rresp = r_resp_q;
 
   assign write_exec = aw_valid && w_valid && b_in_ready;
   assign write_strb = w_beat.strb;
@@ -174,7 +205,7 @@ module pfc_regs_axi (
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      r_beat
+      {s_axil_rresp, s_axil_rdata}
   ))
   else $error("pfc_regs: R changed before it was taken");
 
