@@ -197,6 +197,15 @@ timing report.
      - Peak memory
      - Command
    * - ``pfc_top_layout``
+     - 39d174b (LLR input that shows the descriptor head from registers,
+       before it was merged)
+     - 166,302 (142)
+     - 33,876
+     - -417.4
+     - 19 min 35 s
+     - 0.72 GB
+     - ``make synth-layout``
+   * - ``pfc_top_layout``
      - main at 629a6f4 (as 1662876 with the open-frame change in
        ``pfc_sched_enc``)
      - 167,339 (142)
@@ -361,6 +370,13 @@ decision of ``pfc_rmrx``: the no-descriptor count in ``pfc_rmrx_bind``
 (-299.9 ps), the DEC_LOST counter through the descriptor take (-207.2 ps)
 and an event flag of ``pfc_rmrx_issue`` (-155.7 ps). No other unit has a
 failing endpoint in this build.
+
+The LLR input at 39d174b shows the descriptor head from registers, and the
+family above is gone in its layout build. Its 2,069 failing endpoints are
+all in ``pfc_rmrx_buf``, and 2,067 of them are window bits. The worst path
+runs from the buffer's window count through the decision stage of
+``pfc_rmrx`` (37 cells, to 2.04 ns) back into the window shift select
+(31 cells), and arrives at 3,401 ps.
 
 Known issues
 ------------
