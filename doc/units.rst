@@ -24,7 +24,11 @@ pfc_regs to pfc_sched
   ``desc_push`` (``desc_t``) for one cycle; ``desc_push_ok`` answers in the
   same cycle. ``cmpl_pop_valid`` and ``cmpl_pop_path`` pop a record. The
   scheduler shows each path's head record (``cmpl_t``), its ready flag and
-  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS.
+  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS. Besides ``enc_srst``,
+  pfc_regs gives ``enc_srst_next``, the value ENC_SRST will have in the next
+  cycle. pfc_sched_enc and pfc_rmtx need it because info TREADY and coded
+  TVALID are register outputs that must already be low in the first cycle
+  of the soft reset.
 
 pfc_regs to pfc_tbl
   ``tbl_wr_valid``, ``tbl_wr_slot``, ``tbl_wr_index``, ``tbl_wr_data`` and
@@ -119,7 +123,15 @@ pfc_bist at the stream ports
 Events
   Every unit drives a ``pfc_events_t`` with pulses in counter order. The top
   ORs them into pfc_regs, which counts them and sets IRQ_STATUS bit i for
-  counter i below 15.
+  counter i below 15. A DEC_SHORT pulse with ``dec_short_two`` set adds two,
+  because a close notice carried on a step that ends its own frame short
+  ends two frames in one cycle. pfc_rmrx registers its pulses with the step
+  that enters the head, and the OFIFO_OVF pulse of pfc_dout comes from the
+  FIFO write stage without a register, so each event counts in the cycle
+  the specification names.
+
+  Inside pfc_regs, pfc_regs_axi holds the two-entry AXI4-Lite channel
+  buffers and pfc_regs_bist the test-path registers at 0x400 to 0x44C.
 
 Code-table storage
 ------------------
@@ -149,3 +161,20 @@ is never written, so a row write never meets a read of the same row that
 is used. The host copy forwards a word written at the edge at which it is
 read. The table words have no reset: ``rst_n`` clears the valid bits and
 the generations and leaves the words as they were.
+
+Completion-queue storage
+------------------------
+
+Each completion queue keeps its tags, status words and entry flags in
+flops, and the step count (with the corrected and unsatisfied counts on the
+decoder path) in a ``pfc_ram_1r1w`` of cmpl_depth words. The counts are
+stored at the widths a frame can reach. The step count has 25 bits (2^24 - 1
+data and 511 tail steps). The corrected count has log2(2L) bits more and the
+unsatisfied count log2(L) bits more, because a step carries two received
+bits and one check per lane. A reserve, a drop or an abort writes
+no word and clears the entry's flag instead, and a flagless entry reads as
+zero counts. The RAM has one write port. The encoder writes its count with
+the last-data note and the decoder with the completion, so the two never
+meet in one queue. The read address is the head index of the next cycle,
+and a word written to the head entry as it is read is forwarded from a
+register.

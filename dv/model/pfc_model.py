@@ -106,8 +106,21 @@ def read_spec_timing(path=SPEC_PATH):
     return timing
 
 
+def read_spec_rules(path=SPEC_PATH):
+    """Variants of the slot rule and of the encoder port, told apart by their wording."""
+    flat = " ".join(open(path).read().split())
+    return {
+        "place": "p(k) = a(k) - 1" in flat,
+        "consecutive_takes": "takes can follow each other in consecutive slots" in flat,
+        "lost_from_beat": "starting no earlier than slot c" in flat,
+        "ready_ahead": "high since the cycle before that handshake" in flat,
+        "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
+    }
+
+
 CONSTS, CFGS = read_package()
 SPEC_TIMING = read_spec_timing()
+SPEC_RULES = read_spec_rules()
 D_RX = SPEC_TIMING["D_RX"]
 L_HEAD = SPEC_TIMING["L_HEAD"]
 P_PROC = SPEC_TIMING["P_PROC"]
@@ -116,7 +129,11 @@ D_OUT = SPEC_TIMING["D_OUT"]
 LAT_ENC = SPEC_TIMING["LAT_ENC"]
 ALLOW = SPEC_TIMING["P"]
 HEAD = D_RX - ALLOW         # slot to head entry
-TAKE_SPACING = 2 if ALLOW else 1  # slots between two descriptor takes
+TAKE_SPACING = 2 if ALLOW and not SPEC_RULES["consecutive_takes"] else 1  # slots between two takes
+LOST_START = 0 if SPEC_RULES["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
+PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the stream, not its arrival
+READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
+FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -674,8 +691,9 @@ class EventLog:
         self.events = []
         self.clears = []
 
-    def add(self, cycle, amount=1):
-        self.events.append((cycle, amount))
+    def add(self, cycle, amount=1, latest=None):
+        """An event in `cycle`, or in any cycle up to `latest` when its timing is not defined."""
+        self.events.append((cycle, amount, cycle if latest is None else latest))
 
     def clear(self, cycle):
         self.clears.append(cycle)
@@ -683,8 +701,8 @@ class EventLog:
     def window(self, cycle, slack):
         """Possible values at a read in `cycle`: (low, high)."""
         base = max([c for c in self.clears if c < cycle], default=-1)
-        low = sum(a for c, a in self.events if base < c <= cycle - slack)
-        high = sum(a for c, a in self.events if base - slack < c <= cycle)
+        low = sum(a for c, a, last in self.events if base < c and last <= cycle - slack)
+        high = sum(a for c, a, _ in self.events if base - slack < c <= cycle)
         return low, high
 
 
@@ -720,13 +738,13 @@ class Registers:
         if counter < IRQ_W:
             self.irq[counter].add(cycle, 1)
 
-    def event_at(self, cycle, counter, amount=1):
+    def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
         # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
-        counters[counter].add(cycle, amount)
+        counters[counter].add(cycle, amount, latest)
         if counter < IRQ_W:
-            irq[counter].add(cycle, 1)
+            irq[counter].add(cycle, 1, latest)
 
     # slot lock
     def slot_busy(self, slot, cycle, slack=4):
@@ -964,7 +982,9 @@ class DecFrame:
     pending: DecStep = None
     end_cycle: int = None
     short: bool = False
+    long: bool = False
     overflow: bool = False
+    overflow_step: DecStep = None  # first data step the full output FIFO dropped
     err_last: bool = False   # the last data beat carries TLAST and err
     close_slot: int = None   # slot of a late close notice
     close_rides: bool = False     # the notice rides on the next frame's first step
@@ -981,6 +1001,7 @@ class DecoderPath:
         self.records_seen = []
         self.expected = []
         self.gaps = []     # first steps after every underrun gap
+        self.nodesc = []   # (cycle, decided by) of every beat dropped for want of a descriptor
         self._clear()
         self.rst_low = False
 
@@ -1058,8 +1079,9 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
+        # A record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
         for record in self.records:
-            if record.done_cycle is None or record.done_cycle > cycle:
+            if record.done_cycle is None or record.done_cycle >= cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
@@ -1156,8 +1178,9 @@ class DecoderPath:
             self._advance(head.desc)
             self._break()
 
-            # one comparison per slot, the first no earlier than the slot before the beat
-            slot = cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot + TAKE_SPACING)
+            # lost comparisons in order, the first at or just before the beat
+            earliest = cycle - LOST_START
+            slot = earliest if self.desc_slot is None else max(earliest, self.desc_slot + TAKE_SPACING)
             self.desc_slot = slot
             self.floor = slot + TAKE_SPACING
             head.status = ST_LOST | (head.status & ST_TERMINATED)
@@ -1189,7 +1212,10 @@ class DecoderPath:
         if not frame.steps:
             # A frame with no complete step takes a slot as if the ending beat completed a step.
             self._settle_close()
-            frame.empty_slot = self._next_slot(cycle, frame.floor)
+            floor = frame.floor
+            if self.desc_slot is not None:
+                floor = max(self.desc_slot + TAKE_SPACING, floor if floor is not None else 0)
+            frame.empty_slot = self._next_slot(cycle, floor)
             self.desc_slot = self.last_slot = frame.empty_slot
             if pending is not None:
                 pending.hold = frame.empty_slot
@@ -1208,12 +1234,13 @@ class DecoderPath:
         self.frame = None
         self.state = "drop"
 
-    def _complete(self, cycle, step):
+    def _complete(self, cycle, step, half):
         frame = self.frame
         chain = self.chain
         step.arrival = cycle
+        place = cycle - 1 if PLACE and half == 0 else cycle
         if ALLOW and (chain["segment"] is None or self.last_nominal is None):
-            step.nominal = cycle + ALLOW if self.last_nominal is None else max(cycle + ALLOW, self.last_nominal + 1)
+            step.nominal = place + ALLOW if self.last_nominal is None else max(place + ALLOW, self.last_nominal + 1)
         elif ALLOW:
             step.nominal = self.last_nominal + 1
         else:
@@ -1234,7 +1261,7 @@ class DecoderPath:
         segment.steps.append(step)
         frame.steps.append(step)
 
-    def _half(self, cycle, values, marker, eof):
+    def _half(self, cycle, values, marker, eof, half):
         """One half of a bound frame; returns the step it belongs to."""
         frame = self.frame
         desc = frame.desc
@@ -1247,15 +1274,16 @@ class DecoderPath:
                 frame.pending = step
             else:
                 step.llr_v = np.zeros_like(values)
-                self._complete(cycle, step)
+                self._complete(cycle, step, half)
         else:
             step.llr_v = values
             frame.pending = None
-            self._complete(cycle, step)
+            self._complete(cycle, step, half)
         if frame.pending is None and len(frame.steps) == frame.expected:
             if eof:
                 self._end_frame(cycle, False)
             else:
+                frame.long = True
                 frame.record.status |= ST_LONG
                 self._end_frame(cycle, False)
                 self.state = "excess"
@@ -1269,6 +1297,16 @@ class DecoderPath:
         while self.held and not any(step.holds(cycle) for step in self.held[0][1]):
             self.held.pop(0)
         return sum(1 for c, _ in self.held if c < cycle)
+
+    def _release(self, cycle):
+        """First cycle in which no beat ahead of a new beat is held, when the input decides on it."""
+        release = cycle
+        for _, steps in self.held:
+            for step in steps:
+                last = step.slot if step.slot is not None and step.slot >= 0 else step.hold
+                if last is not None:
+                    release = max(release, last + 1)
+        return release
 
     def llr(self, cycle, tdata, tuser, tlast):
         if self.rst_low or self.in_reset or cycle <= self.release:
@@ -1294,7 +1332,7 @@ class DecoderPath:
                     self._end_frame(cycle, True)
                 self._bind(cycle, user["tag"][h])
             if self.state == "frame":
-                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h])
+                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h], h)
                 if not carried or carried[-1] is not step:
                     carried.append(step)
                 continue
@@ -1303,7 +1341,7 @@ class DecoderPath:
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
         if dropped:
-            self.event(cycle, CNT_NO_DESC)
+            self.nodesc.append((cycle, self._release(cycle)))
 
         # beats with no step and no frame start are discarded, never held
         if carried or starts:
@@ -1392,6 +1430,7 @@ class DecoderPath:
 
         for frame in self.frames:
             frame.overflow = False
+            frame.overflow_step = None
             frame.close_write = None
             frame.open = False  # data beats written and no TLAST yet
 
@@ -1424,6 +1463,7 @@ class DecoderPath:
                 continue
             if held(write) >= depth - 1:
                 frame.overflow = True
+                frame.overflow_step = step
                 if frame.open:
                     closes.append((frame, write))
                     flush(write)
@@ -1446,6 +1486,22 @@ class DecoderPath:
             kept.append(beat)
         return kept
 
+    def _flushed(self, start, when):
+        """A reset between `start` and `when` flushes what was found at `start` before it counts."""
+        return any(start <= cut < when for cut, _ in self.cuts)
+
+    @staticmethod
+    def _ending(frame):
+        """(cycle found, slot) of the step, empty frame or close notice that ends a frame, None while open."""
+        if frame.end_cycle is None:
+            return None
+        if not frame.steps:
+            return frame.end_cycle, frame.empty_slot
+        if frame.close_slot is not None:
+            return frame.end_cycle, frame.close_slot
+        last = frame.steps[-1]
+        return last.arrival, last.slot
+
     def finish(self, checker):
         cfg = self.cfg
         for frame in self.frames:
@@ -1454,15 +1510,31 @@ class DecoderPath:
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
 
-        # A gap counts when the step after it enters the head, so a reset before that drops it.
+        # Counter events count when their step reaches the head or the FIFO write, unless a reset flushes it first.
+        latency = HEAD + cfg.dec_latency
         entered = []
         for step in self.gaps:
-            when = step.slot + HEAD
-            if any(step.arrival <= cut < when for cut, _ in self.cuts):
-                continue
-            entered.append(step)
-            checker.regs.event_at(when, CNT_UNDERRUN)
+            if not self._flushed(step.arrival, step.slot + HEAD):
+                entered.append(step)
+                checker.regs.event_at(step.slot + HEAD, CNT_UNDERRUN)
         self.gaps = entered
+
+        # A beat dropped for want of a descriptor counts once the input decides on it, which it does only after
+        # the beats ahead of it have left the buffer, so a reset before that flushes it uncounted.
+        for cycle, decided in self.nodesc:
+            if not self._flushed(cycle, decided):
+                checker.regs.event_at(cycle, CNT_NO_DESC, latest=decided)
+                checker.totals[CNT_NO_DESC] += 1
+
+        for frame in self.frames:
+            ending = self._ending(frame)
+            if ending is not None and (frame.short or frame.long):
+                found, slot = ending
+                if not self._flushed(found, slot + HEAD):
+                    checker.regs.event_at(slot + HEAD, CNT_DEC_SHORT if frame.short else CNT_DEC_LONG)
+            step = frame.overflow_step
+            if step is not None and not self._flushed(step.arrival, step.slot + latency):
+                checker.regs.event_at(step.slot + latency, CNT_OFIFO_OVF)
 
         # records and their counter events
         for frame in self.frames:
@@ -1480,9 +1552,6 @@ class DecoderPath:
                 record.done_late = max(late, frame.close_write + 2)
             done = record.done_cycle
             checker.regs.event_at(done, CNT_DEC_FRAMES)
-            for bit, counter in ((ST_SHORT, CNT_DEC_SHORT), (ST_LONG, CNT_DEC_LONG), (ST_OFIFO, CNT_OFIFO_OVF)):
-                if record.status & bit:
-                    checker.regs.event_at(done, counter)
             checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
             checker.regs.event_at(done, CNT_UNSAT, record.unsat)
 
