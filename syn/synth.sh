@@ -32,6 +32,6 @@ mkdir -p "$logs"
 
 # SUMMARY
 echo "$top: $logs/1_3_timing.log"
-grep -E "^(Design area|worst slack|tns|WC max|BC min|register to register)" "$logs/1_3_timing.log"
+grep -E "^(Design area|worst slack|tns|WC max|BC min|worst path)" "$logs/1_3_timing.log"
 python3 "$root/syn/unit_cells.py" "$reports/synth_stat.txt" "$top"
 grep -E "Elapsed \(wall clock\)|Maximum resident" "$logs/synth_time.txt" | sed 's/^\s*/synth /'
