@@ -43,6 +43,9 @@ elab:
 	@echo "elab: port cones pfc_top_layout"
 	@yosys -q -l $(BUILD)/elab/port_cones.log -p "read_slang --ignore-assertions -f $(RTL_F) --top pfc_top_layout; hierarchy -top pfc_top_layout; proc; flatten; opt_clean; $(PORT_CONE_CHECKS)" \
 	  > /dev/null || { tail -20 $(BUILD)/elab/port_cones.log; exit 1; }
+	@echo "elab: descriptor head cone pfc_rmrx"
+	@yosys -q -l $(BUILD)/elab/head_cone.log syn/head_cone.ys \
+	  > /dev/null || { tail -20 $(BUILD)/elab/head_cone.log; exit 1; }
 
 # Encoder-path stream outputs must come straight from flops. The nets are
 # taken before the static test-path muxes of pfc_bist, which follow them up to
@@ -71,7 +74,7 @@ UNIT_SEEDS := pfc_rmrx:64
 
 $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	@count=$$(echo "$(UNIT_SEEDS)" | tr ' ' '\n' | grep "^$*:" | cut -d: -f2); \
-	  known=$$(grep "^unit:$*:" dv/tests/known_issues.txt | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
+	  known=$$({ grep "^unit:$*:" dv/tests/known_issues.txt || true; } | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
 	  fail=0; for seed in $$(seq 2 $$count); do \
 	    case " $$known " in *" $$seed "*) continue;; esac; \
 	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; \
@@ -99,7 +102,7 @@ unit-seeds:
 
 # Unit runs on further seeds that are listed as known issues: reported, never fatal
 known-units: unit-tests
-	@grep '^unit:' dv/tests/known_issues.txt | while read -r name reason; do \
+	@{ grep '^unit:' dv/tests/known_issues.txt || true; } | while read -r name reason; do \
 	  unit=$$(echo $$name | cut -d: -f2); seed=$$(echo $$name | cut -d: -f3); \
 	  dir=$(BUILD)/unit/$$unit/seed$$seed; mkdir -p $$dir; \
 	  if (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \

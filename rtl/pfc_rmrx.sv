@@ -33,6 +33,14 @@ module pfc_rmrx #(
     output logic dec_head_bind,
     output logic dec_head_lost,
 
+    // Entry behind the head, which a take in this cycle makes the next head
+    input logic dec_next_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input desc_t dec_next,  // tag and slot
+    // verilator lint_on UNUSEDSIGNAL
+    input logic dec_next_fresh,
+    input logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_next_len_mod,
+
     // Table read port, row one cycle after the address
     output logic rd_slot,
     output logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] rd_phase,
@@ -83,10 +91,12 @@ module pfc_rmrx #(
     logic [TAG_W-1:0]  tag;
     logic [TIME_W-1:0] arrival;
     logic              cut;
-    logic              beat_first;  // half 0 of its beat
-    logic              beat_last;   // the beat has no later half
-    logic              match;       // tag equals the head of the previous cycle
-    logic              behind;      // the head of the previous cycle was lost
+    logic              beat_first;   // half 0 of its beat
+    logic              beat_last;    // the beat has no later half
+    logic              match;        // tag equals the head of the previous cycle
+    logic              behind;       // the head of the previous cycle was lost
+    logic              match_next;   // the same for the entry behind that head
+    logic              behind_next;
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -137,11 +147,10 @@ module pfc_rmrx #(
 
   // BUFFER AND WINDOW
   half_t window_q[WINDOW];
+  half_t window[WINDOW];  // with the comparisons of the present head
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
-  logic arrive_first;
-  logic arrive_behind;
   half_t h0;
   // verilator lint_off UNUSEDSIGNAL
   half_t h1;  // a v half, its marker and tag are not read
@@ -172,21 +181,21 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .consume       (consume),
       .drop_beat     (drop_beat),
-      .arrive_first  (arrive_first),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
-      .arrive_behind (arrive_behind)
+      .next_valid    (dec_next_valid),
+      .next_tag      (dec_next.tag)
   );
 
-  assign h0 = window_q[0];
-  assign h1 = window_q[1];
-  assign h2 = window_q[2];
-  assign h3 = window_q[3];
+  assign h0 = window[0];
+  assign h1 = window[1];
+  assign h2 = window[2];
+  assign h3 = window[3];
   assign h0_valid = (window_count_q != '0);
   assign h1_valid = (window_count_q > WIN_W'(1));
   assign h2_valid = (window_count_q > WIN_W'(2));
   assign h3_valid = (window_count_q > WIN_W'(3));
-  assign h4 = window_q[4];
+  assign h4 = window[4];
   assign h4_valid = (window_count_q > WIN_W'(4));
 
 
@@ -221,6 +230,7 @@ module pfc_rmrx #(
   logic [PHASE_W-1:0] start_phase;
   logic [PERIOD_W-1:0] start_period;
   logic [TAIL_W-1:0] tail_now;
+  logic [TAIL_W-1:0] head_tail;
 
   logic f_slot;
   pfc_pkg::pfc_rate_e f_rate;
@@ -264,6 +274,8 @@ module pfc_rmrx #(
   logic nodesc_skip2;
   logic skip2;
   logic step_ends;
+  logic bound_exp_last;
+  logic bound_ends;
   logic [2:0] step_halves;
   logic through;  // the drop runs on through a frame with no descriptor
   logic through_open;  // and that frame goes on past the window
@@ -293,7 +305,6 @@ module pfc_rmrx #(
   logic nodesc_cut;
   logic nodesc_pulse;
   logic lost_ahead;
-  logic lost_arrival;
   logic step_broken;
   logic run_start;
   logic [TIME_W-1:0] step_arrival;
@@ -333,14 +344,14 @@ module pfc_rmrx #(
   assign g0 = skip2 ? h2 : (skip_count == 2'd1) ? h1 : h0;
   assign g1 = skip2 ? h3 : (skip_count == 2'd1) ? h2 : h1;
   assign g2 = skip2 ? h4 : (skip_count == 2'd1) ? h3 : h2;
-  assign g3 = skip2 ? window_q[5] : (skip_count == 2'd1) ? h4 : h3;
+  assign g3 = skip2 ? window[5] : (skip_count == 2'd1) ? h4 : h3;
   assign g0_valid = h0_valid;
   assign g1_valid = skip2 ? h3_valid : (skip_count == 2'd1) ? h2_valid : h1_valid;
   assign g2_valid = skip2 ? h4_valid : (skip_count == 2'd1) ? h3_valid : h2_valid;
   assign g3_valid = skip2 ? (window_count_q > WIN_W'(5)) : (skip_count == 2'd1) ? h4_valid :
       h3_valid;
 
-  assign lost_any = lost || lost_arrival || lost_second;
+  assign lost_any = lost || lost_second;
 
   // Takes use the registered comparisons alone. In the cycle after a take
   // those do not hold, and a frame start with no descriptor is then found
@@ -363,6 +374,10 @@ module pfc_rmrx #(
       .head_fresh      (dec_head_fresh),
       .head_len_mod    (dec_head_len_mod),
       .head_len_periods(dec_head_len_periods),
+      .next_valid      (dec_next_valid),
+      .next_slot       (dec_next.slot),
+      .next_fresh      (dec_next_fresh),
+      .next_len_mod    (dec_next_len_mod),
       .period_len      ({code[1].t, code[0].t}),
       .head_bind       (bind_now),
       .head_take       (consume_desc),
@@ -371,6 +386,7 @@ module pfc_rmrx #(
       .rd_tail         (rd_row.tail),
       .start_phase     (start_phase),
       .start_period    (start_period),
+      .head_tail       (head_tail),
       .tail_now        (tail_now)
   );
 
@@ -476,8 +492,9 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
-      .arrive_first  (arrive_first),
-      .arrive_behind (arrive_behind),
+      .next_valid    (dec_next_valid),
+      .next_tag      (dec_next.tag),
+      .window        (window),
       .skip_count    (skip_count),
       .nodesc_skip   (nodesc_skip1 || nodesc_skip2),
       .state_nodesc  (state_q == ST_NODESC),
@@ -489,11 +506,11 @@ module pfc_rmrx #(
       .drop_take     (drop_take),
       .plain_drop    (plain_drop),
       .step_ends     (step_ends),
+      .bound_ends    (bound_ends),
       .step_halves   (step_halves),
       .consume       (consume),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
-      .lost_arrival  (lost_arrival),
       .lost_second   (lost_second),
       .drop_run      (drop_run),
       .through       (through),
@@ -521,7 +538,7 @@ module pfc_rmrx #(
   assign step_is_data = (f_data_left != '0);
   assign step_exp_last = step_is_data ?
       ((f_data_left == LEN_W'(1)) &&
-       (!f_term || (bind_now ? (rd_row.tail == '0) : (tail_now == '0)))) :
+       (!f_term || (bind_now ? (head_tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
   assign step_last = step_exp_last || step_end_half || step_reveal;
   // A cut after the expected last step leaves the frame long.
@@ -535,6 +552,14 @@ module pfc_rmrx #(
 
   // Excess after a frame end
   assign step_ends = make_step && step_last;
+
+  // The same for a frame bound before this cycle. A descriptor compare that
+  // looks past the step's frame end uses this one, so that the head length
+  // never reaches a take.
+  assign bound_exp_last = (data_left_q != '0) ?
+      ((data_left_q == LEN_W'(1)) && (!frame_term_q || (tail_now == '0))) :
+      ((tail_count_q + 1'b1) == tail_now);
+  assign bound_ends = bound && make_step && (bound_exp_last || step_end_half || step_reveal);
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
   assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
       WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
