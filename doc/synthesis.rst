@@ -248,6 +248,14 @@ timing report.
      - 1.03 GB
      - ``syn/synth.sh pfc_syn_dproc``
    * - ``pfc_top``
+     - main at 9adbc25 (RTL as at 629a6f4)
+     - 2,878,578 (2,658)
+     - 839,421
+     - -2,880.7
+     - 55 min 22 s
+     - 7.3 GB
+     - ``make synth``
+   * - ``pfc_top``
      - main at d1eb5f0, earlier code table and tile rule
      - 2,976,730 (1,020)
      - 957,610
@@ -292,19 +300,41 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-Of the 2,976,730 cells of ``make synth``, the decoder core holds 2,044,170
-(twelve processors of about 170,000 cells each and the controller) and the
-earlier ``pfc_tbl`` 690,275. The table rework replaces the latter with RAM
-copies, so the next run will be about 700,000 cells smaller. Yosys took
-1 h 06 min with a 3.1 GB peak, of which about 28 min went into mapping
-``pfc_tbl``, and the netlist read and link into OpenROAD 3 min 21 s with a
-7.6 GB peak. The timing report needed about 11 min for the worst slack and
-18 min for the endpoint list, at about 8.1 GB.
+The default build at 9adbc25 has 2,878,578 standard cells and 2,658
+macros. The TNS is -12,334,886 ps, and hold before clock tree synthesis is
+-2.3 ps at BC. By unit:
 
-This run predates the present flow files in two ways. It was elaborated
-with the earlier tile rule (fakeram7_64x256 in the post store), and its
-netlist read was repeated by hand with that macro listed, because the
-macro list had changed during the run.
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dec_core``       2,061,195    2,592
+``pfc_bist``           324,643      0
+table copies           280,998      0
+``pfc_rmrx``           64,879       9
+``pfc_enc``            48,320       0
+``pfc_dout``           42,307       2
+``pfc_cmpl_q`` x 2     27,368       0
+``pfc_desc_q`` x 2     10,470       0
+``pfc_regs``           7,566        0
+table host copy        1,002        16
+``pfc_time`` RAM       3,605        39
+other                  6,225        0
+total                  2,878,578    2,658
+=====================  ===========  =======
+
+The twelve processors hold 216 macros and about 170,000 cells each. The
+17 reader copies of the code tables are 1,152 to 4,096 bits each, below
+the 4,097-bit threshold of this build, so they are kept in flops and take
+281,000 cells (one fakeregfile_128x64 tile each would replace them).
+
+Synthesis took 55 min 22 s: 42 s for elaboration and the copy merge,
+51 min 36 s in Yosys with a 1.8 GB peak (ABC took 78% of it), and
+2 min 49 s for the netlist read into OpenROAD with a 7.3 GB peak. The
+timing report gave area, worst slack, TNS and hold after 12 min, and was
+then stopped by the kernel for lack of memory at 12.4 GB, in a
+register-to-register search over every register that ``timing.tcl`` no
+longer makes. The failing paths were grouped afterwards with
+``syn/paths.sh`` on the same netlist (see Failing paths).
 
 Decoder processor
 ~~~~~~~~~~~~~~~~~
@@ -371,6 +401,27 @@ decision of ``pfc_rmrx``: the no-descriptor count in ``pfc_rmrx_bind``
 and an event flag of ``pfc_rmrx_issue`` (-155.7 ps). No other unit has a
 failing endpoint in this build.
 
+In the default build at 9adbc25, 6,683 endpoints fail. The report took
+20 min 20 s and 12.0 GB on the same netlist:
+
+=========================================  =========  ==========  ==========
+Family                                     Endpoints  Worst (ps)  TNS (ps)
+=========================================  =========  ==========  ==========
+Descriptor head into ``pfc_regs``          33         -2,880.7    -81,022
+Descriptor head into ``pfc_cmpl_q``        1,718      -2,684.1    -3,918,376
+Descriptor head into ``pfc_rmrx``, queue   4,812      -2,108.8    -8,329,658
+``pfc_time`` write pointer                 3          -270.9      -813
+``pfc_time`` RAM read address              117        -42.9       -5,017
+=========================================  =========  ==========  ==========
+
+The time line of the default build is 13 rows of three fakeregfile_128x64
+tiles. Its write pointer drives the write address of all 39 tiles and,
+through the increment that forms the read address, their read address
+too. Before placement these nets are unbuffered, so the pointer's own
+increment and the read address fail. A read pointer kept in its own
+register, one word ahead of the write pointer, would take the increment
+off the read address and halve the load on each pointer bit.
+
 The LLR input at 39d174b shows the descriptor head from registers, and the
 family above is gone in its layout build. Its 2,069 failing endpoints are
 all in ``pfc_rmrx_buf``, and 2,067 of them are window bits. The worst path
@@ -381,7 +432,8 @@ runs from the buffer's window count through the decision stage of
 Known issues
 ------------
 
-- Both builds fail setup on the same path family. It starts at
+- Both builds failed setup on the same path family until the descriptor
+  head was registered. It starts at
   ``head_index`` of the decoder descriptor queue, passes the head
   descriptor mux and the frame-start logic of ``pfc_rmrx`` and its buffer,
   and ends in the DEC_LOST counter of ``pfc_regs`` and the completion
@@ -409,6 +461,7 @@ Not run
 -------
 
 - Placement, routing and timing with parasitics, for any top.
-- The full build after the table rework and with the present tile rule. A
-  run on 1662876 was started and stopped before it finished, to free the
-  machine for the tests.
+- The full build with the registered descriptor head. The last full run is
+  at 9adbc25, before that change.
+- The full timing report of ``make synth`` at 9adbc25 past its summary
+  lines (see Full build).
