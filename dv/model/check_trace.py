@@ -465,7 +465,8 @@ class Checker:
         """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.
 
         With +BURSTS=1 the line-rate traffic comes in bursts, so a step must take the slot right after the
-        previous step only when its last LLR was in by then. +LOST=n expects exactly n lost descriptors.
+        previous step only when its last LLR was in by then. +LOST=n expects exactly n lost descriptors, each of
+        which may hold one slot.
         """
         bursts = self.plus.get("BURSTS") == "1"
         lost = int(self.plus.get("LOST", "0"))
@@ -487,20 +488,31 @@ class Checker:
             self.fail(0, "information beats checked for throughput", len(self.enc.info_log) - 1,
                       self.stats.get("throughput_checked", 0))
 
-        # steps enter the decoder one per cycle across frame boundaries
+        # Steps enter the decoder one per cycle across frame boundaries. A lost descriptor may hold one slot
+        # for its comparison, and the steps behind it then carry that slot in their wait.
+        lost_slots = {record.done_cycle for record in self.dec.records_seen if record.status & pm.ST_LOST}
         steps = sorted((step for frame in self.dec.frames for step in frame.steps), key=lambda step: step.slot)
-        for before, after in zip(steps, steps[1:]):
-            if after.slot != before.slot + 1 and not (bursts and after.arrival > before.slot + 1):
+        owed = {}
+        carried = 0
+        for before, after in zip([None] + steps, steps):
+            idle = [] if before is None else list(range(before.slot + 1, after.slot))
+            if before is None or (bursts and after.arrival > before.slot + 1):
+                carried = min(after.slot - after.nominal, sum(1 for slot in idle if slot in lost_slots))
+            elif any(slot not in lost_slots for slot in idle):
                 self.fail(after.slot + pm.HEAD, f"decoder entry of {self.describe_step(after)}",
                           f"slot {before.slot + 1}, right after {self.describe_step(before)}", f"slot {after.slot}")
+            else:
+                carried += len(idle)
+            owed[id(after)] = carried
 
-        # every data beat leaves exactly LAT_DEC_PORT after its LLR beat, with nothing to wait for
+        # every data beat leaves exactly LAT_DEC_PORT after its LLR beat, plus the slots lost descriptors took
         for when, tdata, tuser, tlast, earliest, source, closing, _ in self.dec.expected:
             if closing:
                 self.fail(when, "closing beat at full line rate", "none", self.describe_step(source))
-            if when - source.reference != self.cfg.lat_dec_port or (tuser >> 3) & 0xFFF:
+            wait = owed.get(id(source), 0)
+            if when - source.reference != self.cfg.lat_dec_port + wait or (tuser >> 3) & 0xFFF != wait:
                 self.fail(when, f"decoded beat of {self.describe_step(source)}",
-                          f"LAT_DEC_PORT {self.cfg.lat_dec_port} and wait 0",
+                          f"LAT_DEC_PORT {self.cfg.lat_dec_port} + {wait} and wait {wait}",
                           f"{when - source.reference} and wait {(tuser >> 3) & 0xFFF}")
         self.stats["full_rate_steps"] = len(steps)
 
