@@ -189,6 +189,48 @@ def test_zero_llrs():
     check(corrected == 0 and unsat == 0, f"all-zero LLRs: corrected {corrected}, unsatisfied {unsat}")
 
 
+# COUNTER POINTS
+class Harness:
+    """What DecoderPath.finish needs of the trace checker."""
+
+    def __init__(self, cfg, dec):
+        self.regs = pm.Registers(cfg, [pm.EncoderPath(cfg), dec])
+        self.dstall = set()
+        self.totals = [0] * pm.NUM_CNT
+
+
+def long_frame_run(reset_after):
+    """A continuous frame that runs long at its tenth step, with a decoder soft reset some cycles after that
+    step's head entry (None for no reset). Returns the DEC_LONG count and the frame's record status."""
+    cfg, code = load("m32_default_s1", 32)
+    frames = [{"length": 20, "slot": 0, "rate": 0, "term": 0, "tag": 0x50, "code": code}]
+    beats, _ = beats_of(cfg, frames, lambda bits: np.where(bits == 1, -pm.LLR_MAX, pm.LLR_MAX))
+    dec = pm.DecoderPath(cfg)
+    harness = Harness(cfg, dec)
+    dec.push(pm.Descriptor(1, 10, 0, 0, 0, 0x50, code, True, 0, cfg.num_proc, 1))
+    for index, (data, user, last) in enumerate(beats):
+        dec.llr(10 + index, data, user, last)
+    frame = dec.frames[0]
+    entry = frame.steps[-1].slot + pm.HEAD
+    if reset_after is not None:
+        dec.soft_reset(entry + reset_after)
+    dec.finish(harness)
+    count, _ = harness.regs.counters[pm.CNT_DEC_LONG].window(entry + 10 * cfg.dec_latency, 0)
+    return count, frame.record.status
+
+
+def test_counter_points():
+    """Frame ends count at head entry, whatever a later soft reset does to the record."""
+    count, status = long_frame_run(None)
+    check(count == 1 and status & pm.ST_LONG, f"long frame: DEC_LONG {count}, status {status:03x}")
+    count, status = long_frame_run(0)
+    check(count == 1 and status & pm.ST_ABORTED, f"reset at head entry: DEC_LONG {count}, status {status:03x}")
+    count, status = long_frame_run(1)
+    check(count == 1 and status & pm.ST_ABORTED, f"reset after head entry: DEC_LONG {count}, status {status:03x}")
+    count, status = long_frame_run(-1)
+    check(count == 0 and status & pm.ST_ABORTED, f"reset before head entry: DEC_LONG {count}, status {status:03x}")
+
+
 # TIMING CONSTANTS
 def test_timing_constants():
     """The package must carry the specification's timing constants."""
@@ -250,6 +292,7 @@ if __name__ == "__main__":
     test_literal()
     test_clean_chains()
     test_zero_llrs()
+    test_counter_points()
     test_timing_constants()
     test_termination(set(args.groups.split(",")), args.jobs)
     print("FAIL test_model (%d)" % len(failures) if failures else "PASS test_model")
