@@ -115,6 +115,7 @@ def read_spec_rules(path=SPEC_PATH):
         "lost_from_beat": "starting no earlier than slot c" in flat,
         "ready_ahead": "high since the cycle before that handshake" in flat,
         "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
+        "discard_quiet": "never held and never counted as OVERRUN" in flat,
     }
 
 
@@ -134,6 +135,7 @@ LOST_START = 0 if SPEC_RULES["lost_from_beat"] else 1  # first lost comparison n
 PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the stream, not its arrival
 READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
 FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
+DISCARD_QUIET = SPEC_RULES["discard_quiet"]  # a discarded beat that finds the buffer full is no overrun
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -1312,14 +1314,15 @@ class DecoderPath:
         if self.rst_low or self.in_reset or cycle <= self.release:
             return
         lanes = self.cfg.lanes
-        if self._held(cycle) >= self.cfg.llr_buf_depth:
+        user = unpack_packed_user(tuser)
+        discarded = self.state != "frame" and not any(user["sof"][:1 if user["partial"] else 2])
+        if self._held(cycle) >= self.cfg.llr_buf_depth and not (DISCARD_QUIET and discarded):
             self.event(cycle, CNT_OVERRUN)
             if self.frame is not None:
                 self.frame.record.status |= ST_OVERRUN
                 self._end_frame(cycle, True)
             self.state = "drop"
             return
-        user = unpack_packed_user(tuser)
         count = 1 if user["partial"] else 2
         values = unpack_llrs(tdata, count * lanes)
         carried = []
