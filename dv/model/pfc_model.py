@@ -472,6 +472,7 @@ class Record:
     popped: bool = False
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
+    bound_next: object = None  # frame bound right after this lost descriptor
 
     def words(self):
         word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
@@ -1171,6 +1172,12 @@ class DecoderPath:
                 self.frames.append(self.frame)
                 self.taken.append((head, cycle, self.frame))
                 self.state = "frame"
+
+                # A lost take is bounded below only, so it may come as late as the bind that follows it.
+                for record in lost:
+                    record.bound_next = self.frame
+                self.taken = [(entry[0], entry[1], self.frame) if any(entry[0] is r for r in lost) else entry
+                              for entry in self.taken]
                 return
             if distance >= 0x8000:
                 break
@@ -1195,6 +1202,11 @@ class DecoderPath:
             self.event(slot, CNT_DEC_FRAMES)
         self.floor = None
         self.state = "nodesc"
+        release = self._release(cycle)
+        self.taken = [(entry[0], max(entry[1], release), None) if any(entry[0] is r for r in lost) else entry
+                      for entry in self.taken]
+        for record in lost:
+            record.done_late = max(record.done_late, release + D_RX + 4)
 
     def _end_frame(self, cycle, short):
         """End the bound frame; `cycle` is when the beat that reveals the end (or a dropped beat) came."""
@@ -1512,6 +1524,12 @@ class DecoderPath:
             frame.last_data = data[-1] if data else None
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
+        for record in self.records_seen:
+            frame = record.bound_next
+            first = frame.steps[0].slot if frame is not None and frame.steps else None
+            first = frame.empty_slot if first is None and frame is not None else first
+            if first is not None:
+                record.done_late = max(record.done_late, first + D_RX + 4)
 
         # Counter events count when their step reaches the head or the FIFO write, unless a reset flushes it first.
         latency = HEAD + cfg.dec_latency
