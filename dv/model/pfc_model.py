@@ -1029,6 +1029,7 @@ class DecoderPath:
         self.last_slot = None
         self.last_nominal = None
         self.held = []         # (cycle, steps) of every beat that may be held, oldest first
+        self.overrun_drop = False  # beats are discarded up to the next frame start after an overrun
         self.close = None      # frame whose late close notice waits for its slot
         self.desc_slot = None  # last slot in which the head interface took a descriptor
         self.floor = None      # earliest slot of the next frame's first step, after its comparisons
@@ -1327,13 +1328,14 @@ class DecoderPath:
             return
         lanes = self.cfg.lanes
         user = unpack_packed_user(tuser)
-        discarded = self.state != "frame" and not any(user["sof"][:1 if user["partial"] else 2])
+        discarded = self.overrun_drop and not any(user["sof"][:1 if user["partial"] else 2])
         if self._held(cycle) >= self.cfg.llr_buf_depth and not (DISCARD_QUIET and discarded):
             self.event(cycle, CNT_OVERRUN)
             if self.frame is not None:
                 self.frame.record.status |= ST_OVERRUN
                 self._end_frame(cycle, True)
             self.state = "drop"
+            self.overrun_drop = True
             return
         count = 1 if user["partial"] else 2
         values = unpack_llrs(tdata, count * lanes)
@@ -1343,6 +1345,7 @@ class DecoderPath:
         for h in range(count):
             if user["sof"][h]:
                 starts = True
+                self.overrun_drop = False
                 if self.frame is not None:
                     self._end_frame(cycle, True)
                 self._bind(cycle, user["tag"][h])
@@ -1358,8 +1361,9 @@ class DecoderPath:
         if dropped:
             self.nodesc.append((cycle, self._release(cycle)))
 
-        # beats with no step and no frame start are discarded, never held
-        if carried or starts:
+        # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
+        # held while a beat ahead of it holds a step that waits for its slot.
+        if not discarded:
             self.held.append((cycle, carried))
 
     def decoded(self, cycle, tdata, tuser, tlast):
