@@ -115,6 +115,7 @@ def read_spec_rules(path=SPEC_PATH):
         "lost_from_beat": "starting no earlier than slot c" in flat,
         "ready_ahead": "high since the cycle before that handshake" in flat,
         "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
+        "discard_quiet": "never held and never counted as OVERRUN" in flat,
     }
 
 
@@ -134,6 +135,7 @@ LOST_START = 0 if SPEC_RULES["lost_from_beat"] else 1  # first lost comparison n
 PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the stream, not its arrival
 READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
 FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
+DISCARD_QUIET = SPEC_RULES["discard_quiet"]  # a discarded beat that finds the buffer full is no overrun
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -470,6 +472,7 @@ class Record:
     popped: bool = False
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
+    bound_next: object = None  # frame bound right after this lost descriptor
 
     def words(self):
         word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
@@ -1026,6 +1029,7 @@ class DecoderPath:
         self.last_slot = None
         self.last_nominal = None
         self.held = []         # (cycle, steps) of every beat that may be held, oldest first
+        self.overrun_drop = False  # beats are discarded up to the next frame start after an overrun
         self.close = None      # frame whose late close notice waits for its slot
         self.desc_slot = None  # last slot in which the head interface took a descriptor
         self.floor = None      # earliest slot of the next frame's first step, after its comparisons
@@ -1169,6 +1173,12 @@ class DecoderPath:
                 self.frames.append(self.frame)
                 self.taken.append((head, cycle, self.frame))
                 self.state = "frame"
+
+                # A lost take is bounded below only, so it may come as late as the bind that follows it.
+                for record in lost:
+                    record.bound_next = self.frame
+                self.taken = [(entry[0], entry[1], self.frame) if any(entry[0] is r for r in lost) else entry
+                              for entry in self.taken]
                 return
             if distance >= 0x8000:
                 break
@@ -1193,6 +1203,11 @@ class DecoderPath:
             self.event(slot, CNT_DEC_FRAMES)
         self.floor = None
         self.state = "nodesc"
+        release = self._release(cycle)
+        self.taken = [(entry[0], max(entry[1], release), None) if any(entry[0] is r for r in lost) else entry
+                      for entry in self.taken]
+        for record in lost:
+            record.done_late = max(record.done_late, release + D_RX + 4)
 
     def _end_frame(self, cycle, short):
         """End the bound frame; `cycle` is when the beat that reveals the end (or a dropped beat) came."""
@@ -1312,14 +1327,16 @@ class DecoderPath:
         if self.rst_low or self.in_reset or cycle <= self.release:
             return
         lanes = self.cfg.lanes
-        if self._held(cycle) >= self.cfg.llr_buf_depth:
+        user = unpack_packed_user(tuser)
+        discarded = self.overrun_drop and not any(user["sof"][:1 if user["partial"] else 2])
+        if self._held(cycle) >= self.cfg.llr_buf_depth and not (DISCARD_QUIET and discarded):
             self.event(cycle, CNT_OVERRUN)
             if self.frame is not None:
                 self.frame.record.status |= ST_OVERRUN
                 self._end_frame(cycle, True)
             self.state = "drop"
+            self.overrun_drop = True
             return
-        user = unpack_packed_user(tuser)
         count = 1 if user["partial"] else 2
         values = unpack_llrs(tdata, count * lanes)
         carried = []
@@ -1328,6 +1345,7 @@ class DecoderPath:
         for h in range(count):
             if user["sof"][h]:
                 starts = True
+                self.overrun_drop = False
                 if self.frame is not None:
                     self._end_frame(cycle, True)
                 self._bind(cycle, user["tag"][h])
@@ -1343,8 +1361,9 @@ class DecoderPath:
         if dropped:
             self.nodesc.append((cycle, self._release(cycle)))
 
-        # beats with no step and no frame start are discarded, never held
-        if carried or starts:
+        # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
+        # held while a beat ahead of it holds a step that waits for its slot.
+        if not discarded:
             self.held.append((cycle, carried))
 
     def decoded(self, cycle, tdata, tuser, tlast):
@@ -1509,6 +1528,12 @@ class DecoderPath:
             frame.last_data = data[-1] if data else None
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
+        for record in self.records_seen:
+            frame = record.bound_next
+            first = frame.steps[0].slot if frame is not None and frame.steps else None
+            first = frame.empty_slot if first is None and frame is not None else first
+            if first is not None:
+                record.done_late = max(record.done_late, first + D_RX + 4)
 
         # Counter events count when their step reaches the head or the FIFO write, unless a reset flushes it first.
         latency = HEAD + cfg.dec_latency
