@@ -197,6 +197,15 @@ timing report.
      - Peak memory
      - Command
    * - ``pfc_top_layout``
+     - main at 2c2a0fb (registered descriptor head, registered info TREADY
+       and coded-out port, smaller completion queues)
+     - 162,668 (144)
+     - 33,405
+     - -462.9
+     - 22 min 27 s
+     - 0.71 GB
+     - ``make synth-layout``
+   * - ``pfc_top_layout``
      - 39d174b (LLR input that shows the descriptor head from registers,
        before it was merged)
      - 166,302 (142)
@@ -429,25 +438,34 @@ runs from the buffer's window count through the decision stage of
 ``pfc_rmrx`` (37 cells, to 2.04 ns) back into the window shift select
 (31 cells), and arrives at 3,401 ps.
 
+On main at 2c2a0fb, with that change merged, 2,111 endpoints fail and all
+of them start at the window count of ``pfc_rmrx_buf``. 2,099 end in the
+window itself (-462.9 ps), 9 in the DEC_LOST counter through the
+descriptor take (-289.4 ps), and one each in the input RAM write enable,
+an event flag of ``pfc_rmrx_issue`` and the completion backlog
+(-39.8 ps).
+
 Known issues
 ------------
 
-- Both builds failed setup on the same path family until the descriptor
-  head was registered. It starts at
-  ``head_index`` of the decoder descriptor queue, passes the head
-  descriptor mux and the frame-start logic of ``pfc_rmrx`` and its buffer,
-  and ends in the DEC_LOST counter of ``pfc_regs`` and the completion
-  backlog of ``pfc_cmpl_q``. It gives -928.1 ps in the full build (before
-  the rework), -1,008.8 ps and -365.3 ps (flat) in the layout build at
-  bb0d70a, -1,774.1 ps at 1662876 and -2,089.2 ps at 629a6f4. The staged
-  ``pfc_rmrx`` registers the compares that bind a frame, but the lost
-  decision still reaches the descriptor head through the buffer's overrun
-  decision for the arriving beat. In the layout build at 629a6f4 every
-  failing endpoint is in this family (see Failing paths).
-- The RTL on this path is the same at 1662876 and 629a6f4, yet its slack
-  moved by 315 ps. Post-synthesis slack on a path of 80 to 100 levels is
-  therefore good to a few hundred picoseconds only.
-- The layout build is 167,339 cells against a budget of 60,000.
+- The layout build at 2c2a0fb misses 333 MHz by 462.9 ps. Every failing
+  endpoint starts at the window count of ``pfc_rmrx_buf`` and passes the
+  decision stage of ``pfc_rmrx`` (see Failing paths).
+- The full build at 9adbc25 misses 333 MHz by 2,880.7 ps on the
+  descriptor-head family, which the registered descriptor head removes in
+  the layout build. The full build has not been run since. Its time line
+  also fails by 270.9 ps on the write pointer, which drives the addresses
+  of 39 macro tiles.
+- Post-synthesis slack on the paths of 70 to 100 cells through
+  ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
+  descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
+  moved by 315 ps.
+- ``make synth`` at 9adbc25 ran out of memory in the register-to-register
+  search of ``timing.tcl`` after the summary lines. The search is gone,
+  but the full report with the present script has not been run.
+- The layout build is 162,668 cells against a budget of 60,000.
+- The default build keeps the 17 reader copies of the code tables in flops
+  (281,000 cells), because each is below the 4,097-bit macro threshold.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
