@@ -281,7 +281,7 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-Cells of ``make synth-layout`` at 629a6f4 by kept module below ``u_top``.
+Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
 The decoder core shell with its controller, the registers, encoder,
 packer, output, time line, the rest of ``pfc_rmrx`` and the test path
 outside the noise generator fall below the 20,000 limit and are counted in
@@ -290,18 +290,18 @@ the glue.
 =====================  ===========  =======
 Unit                   Cells        Macros
 =====================  ===========  =======
-``pfc_dproc`` 0        24,841       61
-``pfc_dproc`` 1        25,074       61
-``pfc_gng``            36,196       0
-``pfc_rmrx_buf``       22,779       1
-``pfc_sched``          27,179       0
-``pfc_tbl``            4,154        16
-glue in ``pfc_top``    27,116       3
-total                  167,339      142
+``pfc_dproc`` 0        24,523       61
+``pfc_dproc`` 1        24,692       61
+``pfc_gng``            36,845       0
+``pfc_rmrx_buf``       25,375       1
+``pfc_sched``          19,497       2
+``pfc_tbl``            4,183        16
+glue in ``pfc_top``    27,553       3
+total                  162,668      144
 =====================  ===========  =======
 
-The layout build is 2.8 times the 60,000-cell budget. The noise generator
-alone is 36,196 cells (about 4,500 per sample), and each processor keeps
+The layout build is 2.7 times the 60,000-cell budget. The noise generator
+alone is 36,845 cells (about 4,600 per sample), and each processor keeps
 about 25,000 cells of logic and pipeline flops once its arrays are macros.
 No array above 4,096 bits is left outside the wrappers, so both targets now
 run with the flow's default memory guard.
