@@ -182,7 +182,9 @@ cells, with the RAM macros counted apart, and area is the OpenROAD design
 area including macros. Worst slack is setup at WC over every path. Run time
 and peak memory are from ``/usr/bin/time -v`` around the flow's ``synth``
 target (elaboration, Yosys and the netlist read into OpenROAD), without the
-timing report.
+timing report. Run time depends on the load of the machine. The
+layout runs of 39d174b and 2c2a0fb shared it with the full build's
+timing report and other jobs, and took 5 to 8 min longer than the others.
 
 .. list-table::
    :header-rows: 1
