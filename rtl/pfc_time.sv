@@ -69,7 +69,7 @@ module pfc_time #(
   entry_t               wr_entry;
   entry_t               rd_entry;
   logic   [ ADDR_W-1:0] wr_addr_q;
-  logic   [ ADDR_W-1:0] rd_addr;
+  logic   [ ADDR_W-1:0] rd_addr_q;
   logic   [ FILL_W-1:0] fill_q;
   logic                 filled;
   logic   [ENTRY_W-1:0] rd_word;
@@ -95,9 +95,9 @@ module pfc_time #(
 
   // RING POINTERS
   // The ring has DELAY words and is read one word ahead of the write, so the
-  // word read in a cycle is never the one written in it.
-  assign rd_addr = (wr_addr_q == ADDR_W'(DELAY - 1)) ? '0 : wr_addr_q + 1'b1;
-
+  // word read in a cycle is never the one written in it. The read pointer
+  // is a register of its own because each pointer drives the address of
+  // every RAM tile.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_addr_q <= '0;
@@ -105,6 +105,16 @@ module pfc_time #(
       wr_addr_q <= '0;
     end else begin
       wr_addr_q <= wr_addr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_addr_q <= ADDR_W'(1);
+    end else if (rd_addr_q == ADDR_W'(DELAY - 1)) begin
+      rd_addr_q <= '0;
+    end else begin
+      rd_addr_q <= rd_addr_q + 1'b1;
     end
   end
 
@@ -133,7 +143,7 @@ module pfc_time #(
       .waddr(wr_addr_q),
       .wdata(wr_entry),
       .re   (1'b1),
-      .raddr(rd_addr),
+      .raddr(rd_addr_q),
       .rdata(rd_word)
   );
 
@@ -160,6 +170,10 @@ module pfc_time #(
     assert (DELAY >= 2)
     else $fatal(1, "pfc_time: DELAY %0d below 2", DELAY);
   end
+
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_addr_q == ((wr_addr_q == ADDR_W'(DELAY - 1)) ? '0 : wr_addr_q + 1'b1));
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
