@@ -258,6 +258,22 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 16 min 31 s
      - 1.03 GB
      - ``syn/synth.sh pfc_syn_dproc``
+   * - ``pfc_time``
+     - with its own read pointer
+     - 3,363 (39)
+     - 11,280
+     - +1,061.0
+     - 52 s
+     - 0.31 GB
+     - ``syn/synth.sh pfc_time``
+   * - ``pfc_time``
+     - 971d7ab (read address formed from the write pointer)
+     - 3,631 (39)
+     - 11,298
+     - -439.2
+     - 28 s
+     - 0.31 GB
+     - ``syn/synth.sh pfc_time``
    * - ``pfc_top``
      - main at 9adbc25 (RTL as at 629a6f4)
      - 2,878,578 (2,658)
@@ -429,9 +445,12 @@ The time line of the default build is 13 rows of three fakeregfile_128x64
 tiles. Its write pointer drives the write address of all 39 tiles and,
 through the increment that forms the read address, their read address
 too. Before placement these nets are unbuffered, so the pointer's own
-increment and the read address fail. A read pointer kept in its own
-register, one word ahead of the write pointer, would take the increment
-off the read address and halve the load on each pointer bit.
+increment and the read address fail. The read pointer is now a register
+of its own, one word ahead of the write pointer, which takes the increment
+off the read address and halves the load on each pointer bit. Synthesized
+alone at the default configuration (``syn/synth.sh pfc_time``), the time
+line went from -439.2 ps to +1,061.0 ps. The full build has not been run
+with this change.
 
 The LLR input at 39d174b shows the descriptor head from registers, and the
 family above is gone in its layout build. Its 2,069 failing endpoints are
@@ -456,8 +475,9 @@ Known issues
 - The full build at 9adbc25 misses 333 MHz by 2,880.7 ps on the
   descriptor-head family, which the registered descriptor head removes in
   the layout build. The full build has not been run since. Its time line
-  also fails by 270.9 ps on the write pointer, which drives the addresses
-  of 39 macro tiles.
+  also failed by 270.9 ps on the write pointer, which drives the addresses
+  of 39 macro tiles. The separate read pointer clears it when the time
+  line is synthesized alone, but not yet in the full build.
 - Post-synthesis slack on the paths of 70 to 100 cells through
   ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
