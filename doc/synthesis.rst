@@ -259,7 +259,7 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 1.03 GB
      - ``syn/synth.sh pfc_syn_dproc``
    * - ``pfc_time``
-     - with its own read pointer
+     - ddee9b0 (read pointer in its own register)
      - 3,363 (39)
      - 11,280
      - +1,061.0
