@@ -116,6 +116,8 @@ def read_spec_rules(path=SPEC_PATH):
         "ready_ahead": "high since the cycle before that handshake" in flat,
         "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
         "discard_quiet": "never held and never counted as OVERRUN" in flat,
+        "open_after": int(re.search(r"is open for the comparisons of slot e \+ (\d+)", flat).group(1))
+        if "is open for the comparisons of slot e +" in flat else None,
     }
 
 
@@ -136,6 +138,7 @@ PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the s
 READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
 FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
 DISCARD_QUIET = SPEC_RULES["discard_quiet"]  # a discarded beat that finds the buffer full is no overrun
+OPEN_AFTER = SPEC_RULES["open_after"]  # a pushed descriptor takes part in comparisons this many slots on
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -1162,6 +1165,12 @@ class DecoderPath:
         lost = []
         while self.queue:
             head = self.queue[0]
+
+            # A take in slot x acts on a comparison made in slot x - 1, which sees only open descriptors.
+            take = cycle - LOST_START if self.desc_slot is None else max(cycle - LOST_START,
+                                                                        self.desc_slot + TAKE_SPACING)
+            if OPEN_AFTER is not None and head.desc.push_cycle + OPEN_AFTER > take - 1:
+                break
             distance = (tag - head.desc.tag) & 0xFFFF
             if distance == 0:
                 self.queue.pop(0)
