@@ -524,6 +524,9 @@ table write or commit to a locked slot            SLVERR, no effect, counted
                                                   and flagged SLOT_LOCKED
 descriptor push and slot write                    cannot meet: both are AXI
                                                   writes and are serialized
+decoder descriptor push and an LLR frame start    the descriptor is compared
+                                                  from slot e + 4 on, with e
+                                                  the edge of its push
 ================================================  ===========================
 
 Slot use and commit
@@ -554,6 +557,9 @@ the oldest open decoder descriptor, Y:
   and "Step slots" gives the slots in which these actions take place.
 - otherwise, or no open descriptor: the frame has no descriptor. Its beats
   are dropped up to the next frame start and NO_DESC counts them.
+
+A descriptor whose push takes effect at edge e is open for the comparisons
+of slot e + 4 and later. A comparison in an earlier slot does not see it.
 
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
@@ -613,8 +619,8 @@ the step's place in the stream. A beat is sent when its half 1 is filled,
 or one cycle after its half 0 when it is flushed as a partial beat, so a
 step that ends in half 0 was placed one cycle before its beat. A stream
 packed at line rate, with or without idle cycles between chains, therefore
-gets s(k) = n(k) = p(k) + P for every step unless the spacing of
-descriptor takes below holds a first step back. It has no gap and no wait,
+gets s(k) = n(k) = p(k) + P for every step unless a lost-descriptor
+comparison below holds a first step back. It has no gap and no wait,
 and a continuously packed stream has no idle slot across chain boundaries.
 
 Steps of one run whose slots are not consecutive leave a gap, which
@@ -631,8 +637,9 @@ after that cycle.
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
 slot is c or later. After a dropped beat, beats without a frame start are
-discarded and never held. A beat that arrives while the buffer holds
-llr_buf_depth beats is dropped and counted as OVERRUN.
+discarded, never held and never counted as OVERRUN. Any other beat that
+arrives while the buffer holds llr_buf_depth beats is dropped and counted as
+OVERRUN.
 
 The head interface shows the oldest open descriptor and the one behind it,
 and the input compares both with a frame start in the slot before the one
@@ -640,7 +647,9 @@ in which it acts on the result. This adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step. Its lost-descriptor
   comparisons run in order, one per slot, starting no earlier than slot c,
-  with c the cycle in which the beat holding its frame start is taken.
+  with c the cycle in which the beat holding its frame start is taken. The
+  bind comes after the last of them, so a lost descriptor can hold the
+  frame's first step back by one slot, and the wait field carries it.
 - At most one descriptor is taken (bound or completed as lost) in a slot,
   and takes can follow each other in consecutive slots. A frame start that
   has no descriptor takes none and is dropped without waiting for a slot.

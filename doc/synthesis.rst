@@ -182,7 +182,9 @@ cells, with the RAM macros counted apart, and area is the OpenROAD design
 area including macros. Worst slack is setup at WC over every path. Run time
 and peak memory are from ``/usr/bin/time -v`` around the flow's ``synth``
 target (elaboration, Yosys and the netlist read into OpenROAD), without the
-timing report.
+timing report. Run time depends on the load of the machine. The
+layout runs of 39d174b and 2c2a0fb shared it with the full build's
+timing report and other jobs, and took 5 to 8 min longer than the others.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +198,24 @@ timing report.
      - Run time
      - Peak memory
      - Command
+   * - ``pfc_top_layout``
+     - main at 2c2a0fb (registered descriptor head, registered info TREADY
+       and coded-out port, smaller completion queues)
+     - 162,668 (144)
+     - 33,405
+     - -462.9
+     - 22 min 27 s
+     - 0.71 GB
+     - ``make synth-layout``
+   * - ``pfc_top_layout``
+     - 39d174b (LLR input that shows the descriptor head from registers,
+       before it was merged)
+     - 166,302 (142)
+     - 33,876
+     - -417.4
+     - 19 min 35 s
+     - 0.72 GB
+     - ``make synth-layout``
    * - ``pfc_top_layout``
      - main at 629a6f4 (as 1662876 with the open-frame change in
        ``pfc_sched_enc``)
@@ -238,6 +258,30 @@ timing report.
      - 16 min 31 s
      - 1.03 GB
      - ``syn/synth.sh pfc_syn_dproc``
+   * - ``pfc_time``
+     - ddee9b0 (read pointer in its own register)
+     - 3,363 (39)
+     - 11,280
+     - +1,061.0
+     - 52 s
+     - 0.31 GB
+     - ``syn/synth.sh pfc_time``
+   * - ``pfc_time``
+     - 971d7ab (read address formed from the write pointer)
+     - 3,631 (39)
+     - 11,298
+     - -439.2
+     - 28 s
+     - 0.31 GB
+     - ``syn/synth.sh pfc_time``
+   * - ``pfc_top``
+     - main at 9adbc25 (RTL as at 629a6f4)
+     - 2,878,578 (2,658)
+     - 839,421
+     - -2,880.7
+     - 55 min 22 s
+     - 7.3 GB
+     - ``make synth``
    * - ``pfc_top``
      - main at d1eb5f0, earlier code table and tile rule
      - 2,976,730 (1,020)
@@ -255,7 +299,7 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-Cells of ``make synth-layout`` at 629a6f4 by kept module below ``u_top``.
+Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
 The decoder core shell with its controller, the registers, encoder,
 packer, output, time line, the rest of ``pfc_rmrx`` and the test path
 outside the noise generator fall below the 20,000 limit and are counted in
@@ -264,18 +308,18 @@ the glue.
 =====================  ===========  =======
 Unit                   Cells        Macros
 =====================  ===========  =======
-``pfc_dproc`` 0        24,841       61
-``pfc_dproc`` 1        25,074       61
-``pfc_gng``            36,196       0
-``pfc_rmrx_buf``       22,779       1
-``pfc_sched``          27,179       0
-``pfc_tbl``            4,154        16
-glue in ``pfc_top``    27,116       3
-total                  167,339      142
+``pfc_dproc`` 0        24,523       61
+``pfc_dproc`` 1        24,692       61
+``pfc_gng``            36,845       0
+``pfc_rmrx_buf``       25,375       1
+``pfc_sched``          19,497       2
+``pfc_tbl``            4,183        16
+glue in ``pfc_top``    27,553       3
+total                  162,668      144
 =====================  ===========  =======
 
-The layout build is 2.8 times the 60,000-cell budget. The noise generator
-alone is 36,196 cells (about 4,500 per sample), and each processor keeps
+The layout build is 2.7 times the 60,000-cell budget. The noise generator
+alone is 36,845 cells (about 4,600 per sample), and each processor keeps
 about 25,000 cells of logic and pipeline flops once its arrays are macros.
 No array above 4,096 bits is left outside the wrappers, so both targets now
 run with the flow's default memory guard.
@@ -283,19 +327,41 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-Of the 2,976,730 cells of ``make synth``, the decoder core holds 2,044,170
-(twelve processors of about 170,000 cells each and the controller) and the
-earlier ``pfc_tbl`` 690,275. The table rework replaces the latter with RAM
-copies, so the next run will be about 700,000 cells smaller. Yosys took
-1 h 06 min with a 3.1 GB peak, of which about 28 min went into mapping
-``pfc_tbl``, and the netlist read and link into OpenROAD 3 min 21 s with a
-7.6 GB peak. The timing report needed about 11 min for the worst slack and
-18 min for the endpoint list, at about 8.1 GB.
+The default build at 9adbc25 has 2,878,578 standard cells and 2,658
+macros. The TNS is -12,334,886 ps, and hold before clock tree synthesis is
+-2.3 ps at BC. By unit:
 
-This run predates the present flow files in two ways. It was elaborated
-with the earlier tile rule (fakeram7_64x256 in the post store), and its
-netlist read was repeated by hand with that macro listed, because the
-macro list had changed during the run.
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dec_core``       2,061,195    2,592
+``pfc_bist``           324,643      0
+table copies           280,998      0
+``pfc_rmrx``           64,879       9
+``pfc_enc``            48,320       0
+``pfc_dout``           42,307       2
+``pfc_cmpl_q`` x 2     27,368       0
+``pfc_desc_q`` x 2     10,470       0
+``pfc_regs``           7,566        0
+table host copy        1,002        16
+``pfc_time`` RAM       3,605        39
+other                  6,225        0
+total                  2,878,578    2,658
+=====================  ===========  =======
+
+The twelve processors hold 216 macros and about 170,000 cells each. The
+17 reader copies of the code tables are 1,152 to 4,096 bits each, below
+the 4,097-bit threshold of this build, so they are kept in flops and take
+281,000 cells (one fakeregfile_128x64 tile each would replace them).
+
+Synthesis took 55 min 22 s: 42 s for elaboration and the copy merge,
+51 min 36 s in Yosys with a 1.8 GB peak (ABC took 78% of it), and
+2 min 49 s for the netlist read into OpenROAD with a 7.3 GB peak. The
+timing report gave area, worst slack, TNS and hold after 12 min, and was
+then stopped by the kernel for lack of memory at 12.4 GB, in a
+register-to-register search over every register that ``timing.tcl`` no
+longer makes. The failing paths were grouped afterwards with
+``syn/paths.sh`` on the same netlist (see Failing paths).
 
 Decoder processor
 ~~~~~~~~~~~~~~~~~
@@ -362,24 +428,66 @@ decision of ``pfc_rmrx``: the no-descriptor count in ``pfc_rmrx_bind``
 and an event flag of ``pfc_rmrx_issue`` (-155.7 ps). No other unit has a
 failing endpoint in this build.
 
+In the default build at 9adbc25, 6,683 endpoints fail. The report took
+20 min 20 s and 12.0 GB on the same netlist:
+
+=========================================  =========  ==========  ==========
+Family                                     Endpoints  Worst (ps)  TNS (ps)
+=========================================  =========  ==========  ==========
+Descriptor head into ``pfc_regs``          33         -2,880.7    -81,022
+Descriptor head into ``pfc_cmpl_q``        1,718      -2,684.1    -3,918,376
+Descriptor head into ``pfc_rmrx``, queue   4,812      -2,108.8    -8,329,658
+``pfc_time`` write pointer                 3          -270.9      -813
+``pfc_time`` RAM read address              117        -42.9       -5,017
+=========================================  =========  ==========  ==========
+
+The time line of the default build is 13 rows of three fakeregfile_128x64
+tiles. Its write pointer drives the write address of all 39 tiles and,
+through the increment that forms the read address, their read address
+too. Before placement these nets are unbuffered, so the pointer's own
+increment and the read address fail. The read pointer is now a register
+of its own, one word ahead of the write pointer, which takes the increment
+off the read address and halves the load on each pointer bit. Synthesized
+alone at the default configuration (``syn/synth.sh pfc_time``), the time
+line went from -439.2 ps to +1,061.0 ps. The full build has not been run
+with this change.
+
+The LLR input at 39d174b shows the descriptor head from registers, and the
+family above is gone in its layout build. Its 2,069 failing endpoints are
+all in ``pfc_rmrx_buf``, and 2,067 of them are window bits. The worst path
+runs from the buffer's window count through the decision stage of
+``pfc_rmrx`` (37 cells, to 2.04 ns) back into the window shift select
+(31 cells), and arrives at 3,401 ps.
+
+On main at 2c2a0fb, with that change merged, 2,111 endpoints fail and all
+of them start at the window count of ``pfc_rmrx_buf``. 2,099 end in the
+window itself (-462.9 ps), 9 in the DEC_LOST counter through the
+descriptor take (-289.4 ps), and one each in the input RAM write enable,
+an event flag of ``pfc_rmrx_issue`` and the completion backlog
+(-39.8 ps).
+
 Known issues
 ------------
 
-- Both builds fail setup on the same path family. It starts at
-  ``head_index`` of the decoder descriptor queue, passes the head
-  descriptor mux and the frame-start logic of ``pfc_rmrx`` and its buffer,
-  and ends in the DEC_LOST counter of ``pfc_regs`` and the completion
-  backlog of ``pfc_cmpl_q``. It gives -928.1 ps in the full build (before
-  the rework), -1,008.8 ps and -365.3 ps (flat) in the layout build at
-  bb0d70a, -1,774.1 ps at 1662876 and -2,089.2 ps at 629a6f4. The staged
-  ``pfc_rmrx`` registers the compares that bind a frame, but the lost
-  decision still reaches the descriptor head through the buffer's overrun
-  decision for the arriving beat. In the layout build at 629a6f4 every
-  failing endpoint is in this family (see Failing paths).
-- The RTL on this path is the same at 1662876 and 629a6f4, yet its slack
-  moved by 315 ps. Post-synthesis slack on a path of 80 to 100 levels is
-  therefore good to a few hundred picoseconds only.
-- The layout build is 167,339 cells against a budget of 60,000.
+- The layout build at 2c2a0fb misses 333 MHz by 462.9 ps. Every failing
+  endpoint starts at the window count of ``pfc_rmrx_buf`` and passes the
+  decision stage of ``pfc_rmrx`` (see Failing paths).
+- The full build at 9adbc25 misses 333 MHz by 2,880.7 ps on the
+  descriptor-head family, which the registered descriptor head removes in
+  the layout build. The full build has not been run since. Its time line
+  also failed by 270.9 ps on the write pointer, which drives the addresses
+  of 39 macro tiles. The separate read pointer clears it when the time
+  line is synthesized alone, but not yet in the full build.
+- Post-synthesis slack on the paths of 70 to 100 cells through
+  ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
+  descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
+  moved by 315 ps.
+- ``make synth`` at 9adbc25 ran out of memory in the register-to-register
+  search of ``timing.tcl`` after the summary lines. The search is gone,
+  but the full report with the present script has not been run.
+- The layout build is 162,668 cells against a budget of 60,000.
+- The default build keeps the 17 reader copies of the code tables in flops
+  (281,000 cells), because each is below the 4,097-bit macro threshold.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
@@ -393,6 +501,7 @@ Not run
 -------
 
 - Placement, routing and timing with parasitics, for any top.
-- The full build after the table rework and with the present tile rule. A
-  run on 1662876 was started and stopped before it finished, to free the
-  machine for the tests.
+- The full build with the registered descriptor head. The last full run is
+  at 9adbc25, before that change.
+- The full timing report of ``make synth`` at 9adbc25 past its summary
+  lines (see Full build).
