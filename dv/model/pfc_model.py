@@ -1166,10 +1166,13 @@ class DecoderPath:
         while self.queue:
             head = self.queue[0]
 
-            # A take in slot x acts on a comparison made in slot x - 1, which sees only open descriptors.
+            # A lost take in slot x acts on a comparison made in slot x - 1, which sees only open descriptors.
+            # A bind comes in the slot of the frame's first step, no earlier than x, and its comparison is
+            # taken as made in x.
             take = cycle - LOST_START if self.desc_slot is None else max(cycle - LOST_START,
                                                                         self.desc_slot + TAKE_SPACING)
-            if OPEN_AFTER is not None and head.desc.push_cycle + OPEN_AFTER > take - 1:
+            seen = take if (tag - head.desc.tag) & 0xFFFF == 0 else take - 1
+            if OPEN_AFTER is not None and head.desc.push_cycle + OPEN_AFTER > seen:
                 break
             distance = (tag - head.desc.tag) & 0xFFFF
             if distance == 0:
