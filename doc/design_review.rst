@@ -41,7 +41,7 @@ First review
      - major
      - Control bits ride in reset flops or are gated by fill counters that
        every reset clears.
-     - tb_pfc_dec_core and tb_pfc_time (resets with every processor full), scenario dec_reset; the gate-level check is not run yet
+     - tb_pfc_dec_core and tb_pfc_time (resets with every processor full), scenario dec_reset; make gate-reset on the layout netlist (every control output known from the release of rst_n, no stream traffic)
    * - DR-4
      - The host reads completions late and a decoded frame's record is
        lost.
@@ -80,7 +80,7 @@ First review
        processor needs P_PROC = 13, which breaks the 1,700-cycle budget.
      - critical
      - Two-stage check node, mandatory CN-to-VN bypass, P_PROC at most 9.
-     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); timing: syn/synth.sh pfc_syn_dproc gives +1,625 ps at the slow corner after synthesis, and the full design has not been timed yet
+     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); timing: syn/synth.sh pfc_syn_dproc gives +1,596 ps at the slow corner after synthesis, and no failing endpoint of make synth at 9adbc25 lies in a processor
    * - DR-10
      - Forming the posterior first and then subtracting each message is
        too slow.
