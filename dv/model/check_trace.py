@@ -292,11 +292,9 @@ class Checker:
                     self.fail(cycle, f"encoder latency from the info beat at {start}", expected, cycle - start)
 
         # flush only when the next step is not ready
-        stalled = False
-        if pm.FLUSH_IN_STALL:
-            # A half beat flushed during a stall waits behind the stalled beat, so its flush cycle is not seen.
-            start = last_half.info_cycle - 1 if last_half.info_cycle is not None else cycle - 16
-            stalled = any(c in self.coded_low for c in range(start, cycle))
+        # A half beat flushed during a stall waits behind the stalled beat, so its flush cycle is not seen.
+        start = last_half.info_cycle - 1 if last_half.info_cycle is not None else cycle - 16
+        stalled = any(c in self.coded_low for c in range(start, cycle))
         if user["partial"] and self.enc.halves and not stalled:
             shown = cycle
             while shown - 1 in self.cstall:

@@ -100,30 +100,19 @@ def read_spec_timing(path=SPEC_PATH):
         raise SystemExit(f"{path}: no value for {', '.join(missing)} in the latency table")
     timing = {name: int(value) for name, value in found.items()}
 
-    # The packing allowance of the slot rule, absent (0) in specifications without nominal slots
-    allowance = re.search(r"P = (\d+) is the packing\s+allowance", text)
-    timing["P"] = int(allowance.group(1)) if allowance else 0
+    # Packing allowance of the slot rule and the slot from which a pushed descriptor is compared
+    flat = " ".join(text.split())
+    for name, pattern in (("P", r"P = (\d+) is the packing allowance"),
+                          ("OPEN_AFTER", r"is open for the comparisons of slot e \+ (\d+)")):
+        found = re.search(pattern, flat)
+        if not found:
+            raise SystemExit(f"{path}: no value for {name} in \"Step slots\" or \"Binding LLR frames\"")
+        timing[name] = int(found.group(1))
     return timing
-
-
-def read_spec_rules(path=SPEC_PATH):
-    """Variants of the slot rule and of the encoder port, told apart by their wording."""
-    flat = " ".join(open(path).read().split())
-    return {
-        "place": "p(k) = a(k) - 1" in flat,
-        "consecutive_takes": "takes can follow each other in consecutive slots" in flat,
-        "lost_from_beat": "starting no earlier than slot c" in flat,
-        "ready_ahead": "high since the cycle before that handshake" in flat,
-        "flush_in_stall": "A half beat flushed in a stall waits behind the stalled beat" in flat,
-        "discard_quiet": "never held and never counted as OVERRUN" in flat,
-        "open_after": int(re.search(r"is open for the comparisons of slot e \+ (\d+)", flat).group(1))
-        if "is open for the comparisons of slot e +" in flat else None,
-    }
 
 
 CONSTS, CFGS = read_package()
 SPEC_TIMING = read_spec_timing()
-SPEC_RULES = read_spec_rules()
 D_RX = SPEC_TIMING["D_RX"]
 L_HEAD = SPEC_TIMING["L_HEAD"]
 P_PROC = SPEC_TIMING["P_PROC"]
@@ -132,13 +121,9 @@ D_OUT = SPEC_TIMING["D_OUT"]
 LAT_ENC = SPEC_TIMING["LAT_ENC"]
 ALLOW = SPEC_TIMING["P"]
 HEAD = D_RX - ALLOW         # slot to head entry
-TAKE_SPACING = 2 if ALLOW and not SPEC_RULES["consecutive_takes"] else 1  # slots between two takes
-LOST_START = 0 if SPEC_RULES["lost_from_beat"] else 1  # first lost comparison no earlier than the beat minus this
-PLACE = SPEC_RULES["place"]  # a run start counts from the step's place in the stream, not its arrival
-READY_AHEAD = int(SPEC_RULES["ready_ahead"])  # cycles before an info handshake that a coded stall still affects
-FLUSH_IN_STALL = SPEC_RULES["flush_in_stall"]
-DISCARD_QUIET = SPEC_RULES["discard_quiet"]  # a discarded beat that finds the buffer full is no overrun
-OPEN_AFTER = SPEC_RULES["open_after"]  # a pushed descriptor takes part in comparisons this many slots on
+TAKE_SPACING = 1  # slots between two takes
+READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
+OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
 
@@ -1169,10 +1154,9 @@ class DecoderPath:
             # A lost take in slot x acts on a comparison made in slot x - 1, which sees only open descriptors.
             # A bind comes in the slot of the frame's first step, no earlier than x, and its comparison is
             # taken as made in x.
-            take = cycle - LOST_START if self.desc_slot is None else max(cycle - LOST_START,
-                                                                        self.desc_slot + TAKE_SPACING)
+            take = cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
             seen = take if (tag - head.desc.tag) & 0xFFFF == 0 else take - 1
-            if OPEN_AFTER is not None and head.desc.push_cycle + OPEN_AFTER > seen:
+            if head.desc.push_cycle + OPEN_AFTER > seen:
                 break
             distance = (tag - head.desc.tag) & 0xFFFF
             if distance == 0:
@@ -1201,7 +1185,7 @@ class DecoderPath:
             self._break()
 
             # lost comparisons in order, the first at or just before the beat
-            earliest = cycle - LOST_START
+            earliest = cycle
             slot = earliest if self.desc_slot is None else max(earliest, self.desc_slot + TAKE_SPACING)
             self.desc_slot = slot
             self.floor = slot + TAKE_SPACING
@@ -1265,13 +1249,11 @@ class DecoderPath:
         frame = self.frame
         chain = self.chain
         step.arrival = cycle
-        place = cycle - 1 if PLACE and half == 0 else cycle
-        if ALLOW and (chain["segment"] is None or self.last_nominal is None):
+        place = cycle - 1 if half == 0 else cycle
+        if chain["segment"] is None or self.last_nominal is None:
             step.nominal = place + ALLOW if self.last_nominal is None else max(place + ALLOW, self.last_nominal + 1)
-        elif ALLOW:
-            step.nominal = self.last_nominal + 1
         else:
-            step.nominal = cycle
+            step.nominal = self.last_nominal + 1
         self.last_nominal = step.nominal
         ready = max(cycle, step.nominal)
         step.slot = self._first_slot(ready, frame) if step.index == 0 else self._next_slot(ready)
@@ -1341,7 +1323,7 @@ class DecoderPath:
         lanes = self.cfg.lanes
         user = unpack_packed_user(tuser)
         discarded = self.overrun_drop and not any(user["sof"][:1 if user["partial"] else 2])
-        if self._held(cycle) >= self.cfg.llr_buf_depth and not (DISCARD_QUIET and discarded):
+        if self._held(cycle) >= self.cfg.llr_buf_depth and not discarded:
             self.event(cycle, CNT_OVERRUN)
             if self.frame is not None:
                 self.frame.record.status |= ST_OVERRUN
