@@ -441,6 +441,8 @@ Descriptor head into ``pfc_rmrx``, queue   4,812      -2,108.8    -8,329,658
 ``pfc_time`` RAM read address              117        -42.9       -5,017
 =========================================  =========  ==========  ==========
 
+No endpoint in a processor or in the shared controller fails.
+
 The time line of the default build is 13 rows of three fakeregfile_128x64
 tiles. Its write pointer drives the write address of all 39 tiles and,
 through the increment that forms the read address, their read address
@@ -453,7 +455,7 @@ line went from -439.2 ps to +1,061.0 ps. The full build has not been run
 with this change.
 
 The LLR input at 39d174b shows the descriptor head from registers, and the
-family above is gone in its layout build. Its 2,069 failing endpoints are
+descriptor-head family is gone in its layout build. Its 2,069 failing endpoints are
 all in ``pfc_rmrx_buf``, and 2,067 of them are window bits. The worst path
 runs from the buffer's window count through the decision stage of
 ``pfc_rmrx`` (37 cells, to 2.04 ns) back into the window shift select
