@@ -111,24 +111,30 @@ and m_max 16, 32, 64 and 128. The decoder unit tests add 1 to 3 processors.
 |---|---|---|---|
 | Decoder latency L at the defaults | at most 1,700 cycles, constant | 1,616 cycles, the same for every decoded beat and marker; LAT_DEC_PORT reads 1,625 (D_RX 6, D_OUT 3) | `make test` (sv_regs and every decoded beat of the decoder scenarios) |
 | Encoder latency | at most 8 cycles, fixed | 5 cycles per full beat, 6 per partial beat | `make test` (every coded beat of the encoder scenarios) |
-| Throughput | one step per cycle in both directions, only tails idle | encoder: one step per cycle in every encoder scenario; decoder: missed at full line rate, see known issues | `make test` (throughput checks of the trace checker, scenario `full_rate`) |
+| Throughput | one step per cycle in both directions, only tails idle | one step per cycle in both directions, also across chain boundaries at full line rate and for back-to-back one-step frames; a lost descriptor can hold the next frame back by one slot, which its wait field carries | `make test` (throughput checks of the trace checker, scenarios `full_rate`, `small_full_rate`, `dec_one_step`, `small_dec_one_step`) |
 | Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors) | `python3 dv/model/accuracy.py` (full run); `make test` runs `--quick` |
 | Noise generator variance | within 1% of the programmed value | +0.076%, +0.054%, +0.011% and +0.016% at K*sigma 0.75, 2, 8.5 and 40 (10^6 samples each) | `make test` (`dv/tests/test_gng.py` on RTL samples) |
 | Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.754 LSB (2^-11) over 120 segments, 294,912 addresses | `make test` (`dv/tests/test_gng.py`) |
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per pre-store bank per cycle | assertion and proof at small size | unbounded proof for one processor, bounded to depth 40 for two (lanes 1, m_max 16) | `make formal`, `make formal-deep` |
-| Top-level tests | all pass | 63 of 65 pass (8 register and table tests, 57 scenarios at four builds); `full_rate` and `small_full_rate` fail and are listed as known issues | `make test` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds (run before the last merges, see known issues) | `make sweep` |
-| Random regression | all pass | 158 of 200 seeds pass, 42 fail and are listed as known issues | `make regress SEEDS=200` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -928 ps after synthesis (2,976,730 cells, 1,020 macros) on the RTL before this rework | `make synth` |
-| Layout build, cells | at most 60,000 standard cells | 166,067 standard cells and 142 macros, 2.8 times the budget (see known issues) | `make synth-layout` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | -1,774 ps after synthesis on the merged design; the best figure is -365 ps, synthesized flat before the LLR-input and port rework | `make synth-layout`; the best figure by `syn/synth.sh pfc_top_layout SYNTH_MEMORY_MAX_BITS=32768 FLOW_VARIANT=flat` |
+| Top-level tests | all pass | 67 of 67 pass at 572dda7 (8 register and table tests, 59 scenarios at four builds), none listed as known issues | `make test` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb, before the last LLR-input and time-line changes (see known issues) | `make sweep` |
+| Random regression | all pass | 198 of 200 seeds pass on the RTL of 572dda7; regress_100 and regress_148 fail and are listed as known issues | `make regress SEEDS=200` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 545 of 545 (100%) and branches 772 of 786 (98.2%) on the unit testbenches and the three small builds at 629a6f4; the top-level tests alone at bf6def2 give 99.6% and 97.3%; the default build is not measured, and the final RTL is not measured | `make coverage COVER_BUILDS="4,2,32,16 1,1,16,8 4,3,64,32"` (and `COVER_ARGS=--top-only`) |
+| Cover points of the test plan | all hit | 33 of 35; a frame at the 2^24 - 1 step limit and a push refused for a full descriptor queue are not hit | `make coverage` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, through both soft resets, with the register reads as specified (LAT_DEC 84, LAT_DEC_PORT 93), on the netlist of `make synth-layout` at 2c2a0fb | `make gate-reset` |
+| Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis, one processor at the default configuration, worst path in the first check-node stage | `syn/synth.sh pfc_syn_dproc` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,881 ps after synthesis at 9adbc25 (2,878,578 standard cells, 2,658 macros), on the descriptor-head path that the registered descriptor head has since removed; not run again (see known issues) | `make synth` |
+| Layout build, cells | at most 60,000 standard cells | 162,668 standard cells and 144 macros at 2c2a0fb, 2.7 times the budget (see known issues) | `make synth-layout` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | -463 ps after synthesis at 2c2a0fb, all in the window shift of the LLR input (see known issues) | `make synth-layout` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
-parasitics; `doc/synthesis.rst` has every run. Place and route has not been
-run. It is meant for the layout build (4 lanes, 2 processors, m_max 32) from
-the same configuration and constraints, but that build is still about three
-times the size one layout run takes.
+parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
+through the LLR input's decision stage moves by a few hundred ps between
+runs of unchanged RTL. Place and route has not been run. It is meant for the
+layout build (4 lanes, 2 processors, m_max 32) from the same configuration
+and constraints, but that build is still about three times the size one
+layout run takes.
 
 ### Tail extension
 
@@ -157,47 +163,55 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The decoder misses one step per cycle at full line rate. With the
-  packing allowance, a chain whose first step waits for packing starts one
-  slot late, so an idle slot is left between chains, although "Step slots"
-  in the specification says a continuously packed stream has no gap across
-  chain boundaries. Scenarios `full_rate` and `small_full_rate` fail for
-  this reason and are listed in `dv/tests/known_issues.txt`.
-- Descriptor takes (bind or lost) are at least two slots apart, so
-  back-to-back one-step frames at line rate fall behind, with gaps and then
-  overruns. Showing the descriptor behind the head as well would restore
-  one take per slot.
-- `tb_pfc_rmrx` fails on seeds 3 and 60, two corners of frames with no
-  descriptor (one after a one-step frame, and two in a row), listed in
-  `dv/tests/known_issues.txt`.
-- `make regress SEEDS=200` fails on 42 seeds, listed in
-  `dv/tests/known_issues.txt`. In 35 of them DEC_SHORT, DEC_LONG or
-  OFIFO_OVF counts a frame whose record a decoder soft reset later aborts,
-  which the specification does not settle, and in three NO_DESC differs by a
-  few beats around a decoder soft reset. Three show the queued-descriptor
-  count one too high after lost descriptors, and one counts OVERRUN twice
-  after a burst. The regression ran before the port and LLR-input rework
-  was merged.
-- `make sweep` passed on RTL from before the test path, port and LLR-input
-  merges, and has not been repeated on the merged design.
-- The full default build misses 333 MHz by 928 ps after synthesis, on the
-  RTL before this rework. The failing path runs from the decoder descriptor
-  queue head through the tag compares of the LLR input into the DEC_LOST
-  counter and the completion queue. The staged LLR input now registers the
-  compares that bind a frame, but `dec_head_lost` still reaches the
-  descriptor head combinationally through the buffer's overrun decision for
-  the arriving beat. Moving that decision a cycle needs a specification
-  change. The full build has not been synthesized again since the rework.
-- The layout build is 166,067 standard cells after `make synth-layout`,
-  against a budget of 60,000, and misses 333 MHz by 1,774 ps on the
-  descriptor-head path above (best layout figure -365 ps, flat synthesis
-  before the rework). The noise generator alone is 35,980 cells at 4 lanes
-  (about 4,500 per sample), each processor about 25,000 and the scheduler
-  26,171. The build needs a smaller configuration or a unit split before
-  place and route.
-- The fakeregfile libraries do not say what a read returns when the same
-  word is written in that cycle. The wrappers and macro models assume the
-  old word, which must be confirmed before tapeout.
+- The layout build misses 333 MHz by 463 ps after `make synth-layout` at
+  2c2a0fb. Every failing endpoint starts at the window count of
+  `pfc_rmrx_buf` and passes the decision stage of `pfc_rmrx_step` into the
+  window shift (2,099 endpoints), the DEC_LOST counter and the completion
+  backlog. Binding and step assembly still decide in one cycle how many
+  halves leave the window. Registering that count before it steers the
+  shift is the planned cut. The descriptor-head path is gone.
+- The full default build missed 333 MHz by 2,881 ps after `make synth` at
+  9adbc25, on the descriptor-head path that is now registered, and has not
+  been run since. Its time line (`pfc_time`) also failed by 271 ps, because
+  the write pointer drove the addresses of 39 macro tiles and formed the read
+  address through its increment. The read pointer is now its own register
+  (`syn/synth.sh pfc_time` goes from -439 ps to +1,061 ps), but the full
+  build has not been run with it. The timing report of that run ran out of
+  memory after its summary lines, and the failing paths were grouped with
+  `syn/paths.sh` on the same netlist.
+- The layout build is 162,668 standard cells after `make synth-layout` at
+  2c2a0fb, against a budget of 60,000. The noise generator alone is 36,845
+  cells at 4 lanes, each processor about 24,600, `pfc_rmrx_buf` 25,375 and
+  the scheduler 19,497. The build needs a smaller configuration or a unit
+  split before place and route.
+- The default build keeps the 17 reader copies of the code tables in flops
+  (281,000 cells after synthesis), because each is below the 4,097-bit macro
+  threshold of that build. `pfc_desc_q` keeps its eight entries in flops
+  (over 512 bits, so by the house rule they belong behind `pfc_ram_1r1w`).
+- `make regress SEEDS=200` fails on two seeds, listed in
+  `dv/tests/known_issues.txt`: NO_DESC misses the last one or two beats
+  dropped for want of a descriptor before a decoder soft reset. The
+  regression ran on the RTL of 572dda7, and the build sweep on 2c2a0fb.
+  Neither has been repeated since the time line's read pointer (and, for
+  the sweep, the last LLR-input changes) landed.
+- The slot of each lost-descriptor comparison has only a lower bound in
+  "Step slots". With the rule that a pushed descriptor takes part from
+  slot e + 4, a push close to a frame start can be lost at that frame start
+  or at the next one. The model accepts either, so the tests do not pin
+  this down.
+- AWREADY, WREADY and ARREADY pass one gate (AND with `rst_n`) after their
+  flops, so that they are low in reset and high in the first cycle after
+  it. Every other output of the block comes straight from a flop, which
+  `make elab` checks for the encoder-path streams and the AXI4-Lite
+  responses.
+- The OFIFO_OVF event leaves `pfc_dout` unregistered, so a short path runs
+  from the FIFO's overflow decision into the counter and IRQ_STATUS of
+  `pfc_regs`.
+- The ASAP7 platform does not define what a fakeregfile read returns when
+  the same word is written at that edge, nor the polarity of `wmask_in`.
+  Its Liberty views are silent and the LEF is physical only. The wrappers
+  and macro models assume the old word, and `pfc_dline` and the DM store of
+  `pfc_dproc` depend on it.
 - The layout build keeps only modules above 20,000 gates in synthesis,
   because ABC asserts on `pfc_len_mod` mapped alone at that configuration.
 - The PRBS checker skips every decoded beat with err set, including the
@@ -214,10 +228,15 @@ These are open today. Each stays listed until it is fixed.
 - The unbounded formal proof covers processor 0 only. Later processors are
   covered by the bounded check and by the simulation assertion on every
   bank.
-- `pfc_regs.sv` (661 lines without blanks and comments) and `pfc_rmrx.sv`
-  (609) are above the 600-line split guide. Binding and step assembly in
-  `pfc_rmrx` still decide in one cycle.
-- Coverage, the gate-level reset check and place and route are not run.
+- Coverage is measured outside CI (about 50 minutes on the small builds)
+  and not on the default build. Two cover points are not hit, and nine
+  branches of the LLR input and three refusals of test-path register writes
+  were not reached at the last full measurement.
+- The gate-level reset check runs on the layout build only, with no stream
+  traffic, in a zero-delay simulation. Reset with every processor full
+  (DR-3) is checked in RTL simulation only. Place and route is not run.
+- `pfc_top.sv` has 617 lines without blanks and comments, nearly all of
+  them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
   instance, so units declare their struct type parameters with defaults from
   `pfc_pkg::pfc_types#(CFG)` and instances pass only `CFG`.
