@@ -360,8 +360,11 @@ Synthesis took 55 min 22 s: 42 s for elaboration and the copy merge,
 timing report gave area, worst slack, TNS and hold after 12 min, and was
 then stopped by the kernel for lack of memory at 12.4 GB, in a
 register-to-register search over every register that ``timing.tcl`` no
-longer makes. The failing paths were grouped afterwards with
-``syn/paths.sh`` on the same netlist (see Failing paths).
+longer makes. The present ``timing.tcl`` was then run alone on the same
+netlist and gave the same figures, with the descriptor-head family in all
+30 worst endpoints, in 6 min 22 s at a 12.0 GB peak. The failing paths
+were grouped with ``syn/paths.sh`` on the same netlist (see Failing
+paths).
 
 Decoder processor
 ~~~~~~~~~~~~~~~~~
@@ -484,9 +487,8 @@ Known issues
   ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
   moved by 315 ps.
-- ``make synth`` at 9adbc25 ran out of memory in the register-to-register
-  search of ``timing.tcl`` after the summary lines. The search is gone,
-  but the full report with the present script has not been run.
+- The timing report of the default build needs 12 GB, more than the
+  8 GB budgeted for a full run on a shared machine.
 - The layout build is 162,668 cells against a budget of 60,000.
 - The default build keeps the 17 reader copies of the code tables in flops
   (281,000 cells), because each is below the 4,097-bit macro threshold.
@@ -505,5 +507,5 @@ Not run
 - Placement, routing and timing with parasitics, for any top.
 - The full build with the registered descriptor head. The last full run is
   at 9adbc25, before that change.
-- The full timing report of ``make synth`` at 9adbc25 past its summary
-  lines (see Full build).
+- A complete ``make synth`` with the present ``timing.tcl``. Its timing
+  step has only been run alone on the netlist of 9adbc25.
