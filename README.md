@@ -176,9 +176,8 @@ These are open today. Each stays listed until it is fixed.
   the write pointer drove the addresses of 39 macro tiles and formed the read
   address through its increment. The read pointer is now its own register
   (`syn/synth.sh pfc_time` goes from -439 ps to +1,061 ps), but the full
-  build has not been run with it. The timing report of that run ran out of
-  memory after its summary lines, and the failing paths were grouped with
-  `syn/paths.sh` on the same netlist.
+  build has not been run with it. Its timing report needs about 12 GB, and
+  the failing paths were grouped with `syn/paths.sh` on the same netlist.
 - The layout build is 162,668 standard cells after `make synth-layout` at
   2c2a0fb, against a budget of 60,000. The noise generator alone is 36,845
   cells at 4 lanes, each processor about 24,600, `pfc_rmrx_buf` 25,375 and
