@@ -45,14 +45,14 @@ package pfc_pkg;
   // verilator lint_on UNUSEDPARAM
 
   // FIXED WIDTHS
-  localparam int unsigned LEN_W = 24;   // frame length in information steps
-  localparam int unsigned TAG_W = 16;   // frame tag
-  localparam int unsigned LLR_W = 6;    // channel LLR
-  localparam int unsigned MSG_W = 8;    // decoder message
-  localparam int unsigned OFS_W = 5;    // min-sum offset
+  localparam int unsigned LEN_W = 24;  // frame length in information steps
+  localparam int unsigned TAG_W = 16;  // frame tag
+  localparam int unsigned LLR_W = 6;  // channel LLR
+  localparam int unsigned MSG_W = 8;  // decoder message
+  localparam int unsigned OFS_W = 5;  // min-sum offset
   localparam int unsigned WAIT_W = 12;  // decoded-out wait field
-  localparam int unsigned TAIL_W = 9;   // tail length
-  localparam int unsigned PERIOD_W = 7; // period count kept modulo 128
+  localparam int unsigned TAIL_W = 9;  // tail length
+  localparam int unsigned PERIOD_W = 7;  // period count kept modulo 128
 
   // Packed-stream TUSER (coded out and LLR in)
   localparam int unsigned PK_USER_W = 7 + 2 * TAG_W;
@@ -69,18 +69,18 @@ package pfc_pkg;
 
   // Completion status bits
   typedef struct packed {
-    logic bank_conflict;  // pre-store access dropped in this frame
-    logic underrun;       // gap inside the chain during this frame
-    logic overrun;        // LLR beat dropped in this frame
-    logic lost;           // descriptor skipped, its frame never arrived
-    logic ofifo_overflow; // output dropped, frame closed early
-    logic aborted;        // path soft reset before completion
-    logic term_fail;      // encoder state nonzero at tail end
-    logic long_frame;     // input ran past the descriptor length
-    logic short_frame;    // input ended before the descriptor length
-    logic frame_err;      // any of the above
-    logic terminated;     // copy of the descriptor flag
-    logic valid;          // record present
+    logic bank_conflict;   // pre-store access dropped in this frame
+    logic underrun;        // gap inside the chain during this frame
+    logic overrun;         // LLR beat dropped in this frame
+    logic lost;            // descriptor skipped, its frame never arrived
+    logic ofifo_overflow;  // output dropped, frame closed early
+    logic aborted;         // path soft reset before completion
+    logic term_fail;       // encoder state nonzero at tail end
+    logic long_frame;      // input ran past the descriptor length
+    logic short_frame;     // input ended before the descriptor length
+    logic frame_err;       // any of the above
+    logic terminated;      // copy of the descriptor flag
+    logic valid;           // record present
   } pfc_status_t;
 
   // Interrupt status bits
@@ -151,11 +151,11 @@ package pfc_pkg;
   } pfc_events_t;
 
   // TIMING CONSTANTS OF THE SPECIFICATION
-  localparam int unsigned D_RX = 6;     // LLR beat to head entry, packing allowance included
-  localparam int unsigned L_HEAD = 4;   // head entry to processor 0
-  localparam int unsigned P_PROC = 6;   // processor delay beyond m_max
-  localparam int unsigned L_TAIL = 4;   // last processor to FIFO write
-  localparam int unsigned D_OUT = 3;    // FIFO write to decoded beat
+  localparam int unsigned D_RX = 6;  // LLR beat to head entry, packing allowance included
+  localparam int unsigned L_HEAD = 4;  // head entry to processor 0
+  localparam int unsigned P_PROC = 6;  // processor delay beyond m_max
+  localparam int unsigned L_TAIL = 4;  // last processor to FIFO write
+  localparam int unsigned D_OUT = 3;  // FIFO write to decoded beat
   localparam int unsigned LAT_ENC = 5;  // info beat to coded beat
 
   // Only num_proc and m_max set the latency.
@@ -189,11 +189,11 @@ package pfc_pkg;
 
     // Table row of one phase, as every reader sees it
     typedef struct packed {
-      pfc_bank_entry_t [7:0]  bankmap;  // k = 0..3 entry writes, 4..7 check reads
-      logic [CFG.m_max-1:0]   tmask;
-      logic [TAIL_W-1:0]      tail;
-      logic [3:0][DELAY_W-1:0] fwd;     // fa, fb1, fb2, fb3 at index 0..3
-      logic [3:0][DELAY_W-1:0] delay;   // a, b1, b2, b3 at index 0..3
+      pfc_bank_entry_t [7:0]   bankmap;  // k = 0..3 entry writes, 4..7 check reads
+      logic [CFG.m_max-1:0]    tmask;
+      logic [TAIL_W-1:0]       tail;
+      logic [3:0][DELAY_W-1:0] fwd;      // fa, fb1, fb2, fb3 at index 0..3
+      logic [3:0][DELAY_W-1:0] delay;    // a, b1, b2, b3 at index 0..3
     } tbl_row_t;
 
     // Per-slot code parameters
@@ -246,7 +246,7 @@ package pfc_pkg;
     typedef struct packed {
       ctx_t       ctx;
       logic       marker;
-      lane_bits_t u;  // zero on tail and fill steps
+      lane_bits_t u;       // zero on tail and fill steps
     } enc_step_t;
 
     // Encoder output step
@@ -260,22 +260,22 @@ package pfc_pkg;
 
     // Depunctured decoder input step
     typedef struct packed {
-      ctx_t       ctx;
-      logic       marker;
+      ctx_t              ctx;
+      logic              marker;
       logic [WAIT_W-1:0] wait_cycles;  // slot minus arrival
-      lane_llr_t  llr_u;
-      lane_llr_t  llr_v;
+      lane_llr_t         llr_u;
+      lane_llr_t         llr_v;
     } llr_step_t;
 
     // Decoded step
     typedef struct packed {
-      ctx_t       ctx;
-      logic       marker;
+      ctx_t              ctx;
+      logic              marker;
       logic [WAIT_W-1:0] wait_cycles;
-      lane_bits_t hard_u;
-      lane_bits_t hard_v;
-      lane_llr_t  llr_u;  // channel values, for the corrected-bit count
-      lane_llr_t  llr_v;
+      lane_bits_t        hard_u;
+      lane_bits_t        hard_v;
+      lane_llr_t         llr_u;        // channel values, for the corrected-bit count
+      lane_llr_t         llr_v;
     } dec_step_t;
   endclass
   // verilator lint_on DECLFILENAME
