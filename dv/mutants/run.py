@@ -64,8 +64,11 @@ def main():
                 waived[ident] = f"{label}: {reason}"
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
+    # Rows whose test runs a unit on all its seeds take longest, so they start first.
+    order = sorted(rows, key=lambda r: "unit-seeds" not in r[7])
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, work), rows))
+        status = dict(pool.map(lambda r: run_one(r, work), order))
+    results = [(r[0], status[r[0]]) for r in rows]
     killed = sum(1 for _, s in results if s == "killed")
     bad = 0
     for ident, status in results:
