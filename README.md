@@ -117,7 +117,8 @@ and m_max 16, 32, 64 and 128. The decoder unit tests add 1 to 3 processors.
 | Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.754 LSB (2^-11) over 120 segments, 294,912 addresses | `make test` (`dv/tests/test_gng.py`) |
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per pre-store bank per cycle | assertion and proof at small size | unbounded proof for one processor, bounded to depth 40 for two (lanes 1, m_max 16) | `make formal`, `make formal-deep` |
-| Top-level tests | all pass | 67 of 67 pass at 572dda7 (8 register and table tests, 59 scenarios at four builds), none listed as known issues | `make test` |
+| Top-level tests | all pass | 67 of 67 pass at 6338d8b (8 register and table tests, 59 scenarios at four builds), none listed as known issues | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 63 rows: 56 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb, before the last LLR-input and time-line changes (see known issues) | `make sweep` |
 | Random regression | all pass | 198 of 200 seeds pass on the RTL of 572dda7; regress_100 and regress_148 fail and are listed as known issues | `make regress SEEDS=200` |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 545 of 545 (100%) and branches 772 of 786 (98.2%) on the unit testbenches and the three small builds at 629a6f4; the top-level tests alone at bf6def2 give 99.6% and 97.3%; the default build is not measured, and the final RTL is not measured | `make coverage COVER_BUILDS="4,2,32,16 1,1,16,8 4,3,64,32"` (and `COVER_ARGS=--top-only`) |
