@@ -3,12 +3,13 @@ module pfc_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
 `ifdef PFC_ASAP7_LAYOUT
-    parameter int unsigned MACRO_MIN_BITS = 512
+    parameter int unsigned MACRO_MIN_BITS = 512,
 `elsif PFC_ASAP7_MACROS
-    parameter int unsigned MACRO_MIN_BITS = 4097
+    parameter int unsigned MACRO_MIN_BITS = 4097,
 `else
-    parameter int unsigned MACRO_MIN_BITS = 0  // flops only
+    parameter int unsigned MACRO_MIN_BITS = 0,  // flops only
 `endif
+    parameter bit READ_HOLD = 1'b1  // rdata held after the cycle that follows a read
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -59,10 +60,31 @@ module pfc_ram_1r1w #(
       end
     end
 
+    logic [WIDTH-1:0] read_word_q;
+
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= mem[raddr];
+        read_word_q <= mem[raddr];
       end
+    end
+
+    if (READ_HOLD) begin : g_hold
+      assign rdata = read_word_q;
+    end else begin : g_no_hold
+      // Without the hold, rdata is unknown after a cycle with no read, as
+      // at a macro output, so that a reader that relies on a held word
+      // fails in simulation.
+      logic read_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= re;
+      end
+
+`ifdef SYNTHESIS
+      assign rdata = read_word_q;
+`else
+      assign rdata = read_q ? read_word_q : 'x;
+`endif
     end
 
   end else begin : g_macro
@@ -88,7 +110,6 @@ module pfc_ram_1r1w #(
     // verilator lint_on UNUSEDSIGNAL
     logic read_q;
     logic [ROW_W-1:0] row_q;
-    logic [WIDTH-1:0] rdata_hold_q;
 
     // ADDRESS SPLIT
     if (ROWS > 1) begin : g_rows
@@ -166,20 +187,30 @@ module pfc_ram_1r1w #(
     end
 
     // READ HOLD
-    // The macro output is unknown after a cycle without a read, so the last
-    // read word is kept in flops.
+    // The macro output is unknown after a cycle without a read, so a reader
+    // that looks later gets the last read word from flops.
     always_ff @(posedge clk) begin
       read_q <= re;
       if (re) begin
         row_q <= rrow_sel;
       end
-      if (read_q) begin
-        rdata_hold_q <= rdata_padded[WIDTH-1:0];
-      end
     end
 
     assign rdata_padded = row_rdata[row_q];
-    assign rdata = read_q ? rdata_padded[WIDTH-1:0] : rdata_hold_q;
+
+    if (READ_HOLD) begin : g_hold
+      logic [WIDTH-1:0] rdata_hold_q;
+
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          rdata_hold_q <= rdata_padded[WIDTH-1:0];
+        end
+      end
+
+      assign rdata = read_q ? rdata_padded[WIDTH-1:0] : rdata_hold_q;
+    end else begin : g_no_hold
+      assign rdata = rdata_padded[WIDTH-1:0];
+    end
 
   end
 
