@@ -1168,7 +1168,7 @@ def dec_one_step(cfg, seed, name):
     return sc
 
 
-# FRAME ENDS
+# FRAME ENDS AND M = M_MAX
 def half_steps(stream, frame):
     """Step index of each half that the frame would add, from a copy of the encoder."""
     enc = stream.enc
@@ -1278,6 +1278,24 @@ def dec_close_bind(cfg, seed, name):
         want = {"drop": pm.ST_LONG, "end": 0, "cut": pm.ST_SHORT, "eof": pm.ST_SHORT}[kind]
         assert stats[tag][0] & (pm.ST_SHORT | pm.ST_LONG) == want, (tag, kind, stats[tag])
     finish(sc)
+    return sc
+
+
+def dec_mmax_chain(cfg, seed, name):
+    """The default codes of the build, M = m_max, in chains many times M long at every rate, so the DM store of
+    every processor wraps many times."""
+    sc = Scenario(name, cfg, seed, loopback=1, path="dec")
+    sc.stamp()
+    setup(sc)
+    m = cfg.m_max
+    assert all(code.m == m for code in sc.slot_code), [code.m for code in sc.slot_code]
+    rng = sc.rng
+    frames = [{"length": 2 * m + rng.randrange(m), "slot": 0, "rate": rate, "term": 0} for rate in (0, 1, 2, 3)]
+    frames.append({"length": m + rng.randrange(m), "slot": 0, "rate": 0, "term": 1})
+    frames += [{"length": 4 * m + rng.randrange(m), "slot": 1, "rate": rate, "term": 1} for rate in (3, 2, 1, 0)]
+    run_loopback(sc, frames, ahead=4)
+    finish(sc)
+    loopback_args(sc, 700, delay=3)
     return sc
 
 
@@ -1499,6 +1517,10 @@ def build_list():
         ("m64_dec_loopback", m64, "dec", lambda n: dec_loopback(m64, 64, n, 10, 320, 700)),
         ("dec_close_bind", DEFAULT, "dec", lambda n: dec_close_bind(DEFAULT, 67, n)),
         ("small_dec_close_bind", SMALL, "dec", lambda n: dec_close_bind(SMALL, 68, n)),
+        ("dec_mmax_chain", DEFAULT, "dec", lambda n: dec_mmax_chain(DEFAULT, 69, n)),
+        ("small_dec_mmax_chain", SMALL, "dec", lambda n: dec_mmax_chain(SMALL, 70, n)),
+        ("lanes1_dec_mmax_chain", lanes1, "dec", lambda n: dec_mmax_chain(lanes1, 71, n)),
+        ("m64_dec_mmax_chain", m64, "dec", lambda n: dec_mmax_chain(m64, 72, n)),
     ] + sweep_list()
 
 
