@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-A mutant is killed when its test fails (a cycle-watchdog stop counts). A
-mutant that does not build is reported as such and is not a kill. The run
-exits non-zero when a mutant survives that the table does not waive.
+A test is a make target, or "top NAME" for one top-level scenario through
+dv/scripts/run_top.py with the Makefile's simulation flags. A mutant is
+killed when its test fails (a cycle-watchdog stop counts). A mutant that does
+not build or hits the wall-clock limit is reported as such and is not a kill.
+The run exits non-zero when a mutant survives that the table does not waive.
 """
 import argparse
+import os
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -16,6 +20,21 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
 EQUIVALENT = Path(__file__).with_name("equivalent.tsv")
+UNIT_TIMEOUT = 1800
+TOP_TIMEOUT = 3600
+
+
+def command(test, tree):
+    """Command line and wall-clock limit of a row's test, run in the mutated tree."""
+    words = test.split()
+    if words[0] != "top":
+        return ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", *words], UNIT_TIMEOUT
+    flags = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(tree), "JOBS=1", "--eval",
+                            "mutant-sim-flags: ; @echo $(SIM_FLAGS)", "mutant-sim-flags"],
+                           capture_output=True, text=True, check=True).stdout.strip()
+    return [sys.executable, "dv/scripts/run_top.py", "--build", "build/top", "--needs", "enc,dec,bist,sweep",
+            "--scenarios-only", "--jobs", "1", "--build-parallel", "1", "--only", *words[1:],
+            "--verilator-flags", flags, "--run-flags", "+verilator+rand+reset+2"], TOP_TIMEOUT
 
 
 def run_one(row, work):
@@ -36,13 +55,22 @@ def run_one(row, work):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
-    result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", *test.split()],
-                            capture_output=True, text=True, timeout=1800)
-    output = result.stdout + result.stderr
-    if result.returncode == 0:
+    args, limit = command(test, tree)
+    # The test runs in its own process group, so that a time-out also stops the simulators it started.
+    process = subprocess.Popen(args, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return ident, "timeout"
+    if process.returncode == 0:
         return ident, "survived"
     if "FAIL build" in output:
         return ident, "no-build"
+    if "wall-clock time-out" in output:
+        return ident, "timeout"
     return ident, "killed"
 
 
