@@ -1188,9 +1188,10 @@ def dec_close_bind(cfg, seed, name):
     """Frame ends that take two halves in one go, each followed by the next frame's sof in the very next half.
 
     A long frame at a punctured rate ends with a punctured step and one dropped excess half (a few with longer
-    drop runs), after which the input is idle and binds the next frame. A rate-1/2 frame takes u and v of its last step and ends, or takes
-    them and is cut short by the next sof (with or without eof). Each kind comes with its last half in half 0
-    and in half 1, in terminated and continuous frames, and some in bursts that leave a backlog.
+    drop runs), after which the input is idle and binds the next frame. A rate-1/2 frame takes u and v of its
+    last step and ends, or takes them and is cut short by the next sof (with or without eof). Each kind comes
+    with its last half in half 0 and in half 1, in terminated and continuous frames, and some in bursts that
+    leave a backlog.
     """
     sc = Scenario(name, cfg, seed, path="dec")
     sc.stamp()
