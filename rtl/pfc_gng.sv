@@ -14,8 +14,11 @@ module pfc_gng #(
 
   localparam int unsigned SAMPLES = 2 * CFG.lanes;
   localparam int unsigned MAGNITUDE_W = pfc_gng_table::MAGNITUDE_W;
-  localparam int unsigned PRODUCT_W = MAGNITUDE_W + 16;
-  localparam int unsigned SHIFT = 15;  // 2^-11 times 2^-8 down to 2^-4
+  localparam int unsigned MANTISSA_W = 10;  // scale rounded to 10 significant bits
+  localparam int unsigned EXPONENT_W = 4;
+  localparam int unsigned PRODUCT_W = MAGNITUDE_W + MANTISSA_W + 1;
+  localparam int unsigned SCALE_CUT = 11;  // product columns left out of the sum
+  localparam int unsigned BASE_SHIFT = 9;  // 2^-11 times the mantissa LSB, down to 2^-4
   // The seeded state gives the first uniform, which is dropped because it is
   // a plain function of the seed. Three core stages and the scale stage follow.
   localparam int unsigned FILL = 5;
@@ -39,6 +42,47 @@ module pfc_gng #(
   end
 
   assign noise_valid = enable && fill_q == FILL_W'(FILL);
+
+  // SCALE NORMALIZATION
+  // Shared by every sample. The scale is split into a rounded 10-bit mantissa
+  // and a shift, and the bias holds the rounding constant of that shift plus
+  // the expected value of the partial products that the samples leave out.
+  logic [                    15:0] normalized;
+  logic [          EXPONENT_W-1:0] exponent;
+  logic [            MANTISSA_W:0] rounded_mantissa;
+  logic [          MANTISSA_W-1:0] mantissa;
+  logic [$clog2(MANTISSA_W+1)-1:0] weight;
+  logic [           PRODUCT_W-1:0] bias;
+  logic [          MANTISSA_W-1:0] mantissa_q;
+  logic [          EXPONENT_W-1:0] exponent_q;
+  logic [           PRODUCT_W-1:0] bias_q;
+
+  // The exponent is the leading-zero count, and 15 for a zero scale.
+  always_comb begin
+    exponent = EXPONENT_W'(15);
+    for (int b = 1; b < 16; b++) begin
+      if (scale[b]) exponent = EXPONENT_W'(15 - b);
+    end
+  end
+
+  assign normalized = scale << exponent;
+  assign rounded_mantissa = {1'b0, normalized[15-:MANTISSA_W]} + (MANTISSA_W + 1)'(normalized[15-MANTISSA_W]);
+  assign mantissa = rounded_mantissa[MANTISSA_W] ? '1 : rounded_mantissa[MANTISSA_W-1:0];
+  assign weight = $countones(mantissa);
+  assign bias = (((PRODUCT_W'(weight) << SCALE_CUT) - PRODUCT_W'(mantissa)) >> 1)
+              + (PRODUCT_W'(1) << (BASE_SHIFT - 1 + exponent));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mantissa_q <= '0;
+      exponent_q <= '0;
+      bias_q     <= '0;
+    end else begin
+      mantissa_q <= mantissa;
+      exponent_q <= exponent;
+      bias_q     <= bias;
+    end
+  end
 
   // SAMPLES
   for (genvar i = 0; i < SAMPLES; i++) begin : g_sample
@@ -67,10 +111,19 @@ module pfc_gng #(
         .magnitude(magnitude)
     );
 
-    // Rounding never leaves 15 bits, because the largest magnitude code times
-    // the largest scale is below 2^30, so no saturation stage is needed.
-    assign product = magnitude * scale;
-    assign rounded = 16'((product + PRODUCT_W'(1 << (SHIFT - 1))) >> SHIFT);
+    // SCALE MULTIPLY
+    // The partial products below column SCALE_CUT are left out, and the bias
+    // stands in for their mean. The result never leaves 15 bits, so no
+    // saturation stage is needed.
+    always_comb begin
+      product = bias_q;
+      for (int b = 0; b < MANTISSA_W; b++) begin
+        product += (PRODUCT_W'(magnitude & {MAGNITUDE_W{mantissa_q[b]}}) << b)
+                 & ~PRODUCT_W'((1 << SCALE_CUT) - 1);
+      end
+    end
+
+    assign rounded = product[PRODUCT_W-1:BASE_SHIFT] >> exponent_q;
 
     always_ff @(posedge clk) begin
       if (enable) noise[i] <= sign ? -rounded : rounded;

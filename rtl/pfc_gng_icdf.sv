@@ -14,6 +14,19 @@ module pfc_gng_icdf
   localparam int unsigned KEY_W = SUB_W + OFFSET_W;
   localparam int unsigned Y_W = C0_W;
   localparam int unsigned CURVE_W = C2_W + HIGH_W;
+  localparam int unsigned PRODUCT_W = C1_W + OFFSET_W;
+
+  // The partial products below column PRODUCT_CUT are left out. The table is
+  // fitted to this sum, so no correction term is added.
+  function automatic logic [PRODUCT_W-1:0] truncated_product(input logic [C1_W-1:0] slope,
+                                                             input logic [OFFSET_W-1:0] offset);
+    logic [PRODUCT_W-1:0] sum;
+    sum = '0;
+    for (int b = 0; b < OFFSET_W; b++) begin
+      sum += (PRODUCT_W'(slope & {C1_W{offset[b]}}) << b) & ~PRODUCT_W'((1 << PRODUCT_CUT) - 1);
+    end
+    return sum;
+  endfunction
 
   // SEGMENT SELECT
   logic [ADDRESS_W-1:0] address;
@@ -48,19 +61,17 @@ module pfc_gng_icdf
 
   // COEFFICIENTS AND SLOPE
   logic         [ INDEX_W-1:0] index_s1;
-  logic         [    C0_W-1:0] c0_s1;
   slope_coeff_t                coeff_s1;
   logic         [OFFSET_W-1:0] offset_s1;
   // verilator lint_off UNUSEDSIGNAL
   logic         [ CURVE_W-1:0] curve_s1;
   // verilator lint_on UNUSEDSIGNAL
   logic                        sign_s2_q;
-  logic         [    C0_W-1:0] c0_s2_q;
+  logic         [ INDEX_W-1:0] index_s2_q;
   logic         [    C1_W-1:0] slope_s2_q;
   logic         [OFFSET_W-1:0] offset_s2_q;
 
   assign index_s1  = {octave_s1_q, key_s1_q[KEY_W-1-:SUB_W]};
-  assign c0_s1     = base_coeff(index_s1);
   assign coeff_s1  = slope_coeff(index_s1);
   assign offset_s1 = key_s1_q[OFFSET_W-1:0];
   assign curve_s1  = coeff_s1.c2 * offset_s1[OFFSET_W-1-:HIGH_W];
@@ -68,22 +79,26 @@ module pfc_gng_icdf
   always_ff @(posedge clk) begin
     if (enable) begin
       sign_s2_q   <= sign_s1_q;
-      c0_s2_q     <= c0_s1;
+      index_s2_q  <= index_s1;
       slope_s2_q  <= coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
       offset_s2_q <= offset_s1;
     end
   end
 
   // VALUE
+  // The c0 table is read here, beside the multiply, so that stage 2 holds the
+  // 7-bit index rather than the 17-bit coefficient.
+  logic [       C0_W-1:0] c0_s2;
   // verilator lint_off UNUSEDSIGNAL
-  logic [C1_W+OFFSET_W-1:0] product_s2;
-  logic [          Y_W-1:0] y_s2;
+  logic [  PRODUCT_W-1:0] product_s2;
+  logic [        Y_W-1:0] y_s2;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     sign_s3_q;
-  logic [  MAGNITUDE_W-1:0] magnitude_s3_q;
+  logic                   sign_s3_q;
+  logic [MAGNITUDE_W-1:0] magnitude_s3_q;
 
-  assign product_s2 = slope_s2_q * offset_s2_q;
-  assign y_s2 = c0_s2_q - Y_W'(product_s2[C1_W+OFFSET_W-1:OFFSET_W]);
+  assign c0_s2 = base_coeff(index_s2_q);
+  assign product_s2 = truncated_product(slope_s2_q, offset_s2_q);
+  assign y_s2 = c0_s2 - Y_W'(product_s2[PRODUCT_W-1:OFFSET_W]);
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -99,19 +114,19 @@ module pfc_gng_icdf
 `ifndef SYNTHESIS
   // Checked on stage 1, because every bit pattern there is a legal segment
   // and offset, while the later stages start from arbitrary contents.
-  logic [         C1_W-1:0] slope_check;
+  logic [     C1_W-1:0] slope_check;
   // verilator lint_off UNUSEDSIGNAL
-  logic [C1_W+OFFSET_W-1:0] product_check;
+  logic [PRODUCT_W-1:0] product_check;
   // verilator lint_on UNUSEDSIGNAL
   assign slope_check   = coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
-  assign product_check = slope_check * offset_s1;
+  assign product_check = truncated_product(slope_check, offset_s1);
 
   a_slope_no_borrow :
   assert property (@(posedge clk) coeff_s1.c1 >= C1_W'(curve_s1[CURVE_W-1:HIGH_W]))
   else $error("pfc_gng_icdf: negative slope in segment %0d", index_s1);
 
   a_value_no_borrow :
-  assert property (@(posedge clk) c0_s1 >= Y_W'(product_check[C1_W+OFFSET_W-1:OFFSET_W]))
+  assert property (@(posedge clk) base_coeff(index_s1) >= Y_W'(product_check[PRODUCT_W-1:OFFSET_W]))
   else $error("pfc_gng_icdf: negative value in segment %0d", index_s1);
 `endif
 

@@ -10,7 +10,9 @@ TABLE_SV = ROOT / "rtl" / "pfc_gng_table.sv"
 WORD = 0xFFFF_FFFF
 FORCED = (1 << 31, 1 << 30, 1 << 29)
 FILL = 5          # enabled cycles from a seed load to the first valid sample
-SCALE_SHIFT = 15  # 2^-11 * 2^-8 down to 2^-4
+MANTISSA_W = 10   # significant bits of the scale
+SCALE_CUT = 11    # scale-product columns left out of the sum
+BASE_SHIFT = 9    # 2^-11 times the mantissa LSB, down to 2^-4
 
 
 class Table:
@@ -55,13 +57,37 @@ def magnitude(table, address):
     c0, c1, c2 = table.coeff.get((octave << p["SUB_W"]) | sub, (0, 0, 0))
     high = offset >> (p["OFFSET_W"] - p["HIGH_W"])
     slope = (c1 - ((c2 * high) >> p["HIGH_W"])) & ((1 << p["C1_W"]) - 1)
-    y = (c0 - ((slope * offset) >> p["OFFSET_W"])) & ((1 << p["C0_W"]) - 1)
+    product = truncated_product(slope, offset, p["OFFSET_W"], p["PRODUCT_CUT"])
+    y = (c0 - (product >> p["OFFSET_W"])) & ((1 << p["C0_W"]) - 1)
     return y >> p["GUARD_W"]
+
+
+def truncated_product(a, b, b_width, cut):
+    """a times b without the partial products below column cut."""
+    total = 0
+    for bit in range(b_width):
+        if (b >> bit) & 1:
+            total += (a << bit) & ~((1 << cut) - 1)
+    return total
+
+
+def normalize(scale):
+    """Mantissa, exponent and bias of a Q8.8 scale, as the shared scale register holds them."""
+    exponent = 15 if scale < 2 else 16 - scale.bit_length()
+    normalized = (scale << exponent) & 0xFFFF
+    mantissa = (normalized >> (16 - MANTISSA_W)) + ((normalized >> (15 - MANTISSA_W)) & 1)
+    mantissa = min(mantissa, (1 << MANTISSA_W) - 1)
+    weight = bin(mantissa).count("1")
+    bias = (((weight << SCALE_CUT) - mantissa) >> 1) + (1 << (BASE_SHIFT - 1 + exponent))
+    return mantissa, exponent, bias
 
 
 def sample(table, uniform, scale):
     """Output code (LSB 1/16 LLR unit) of one uniform at a Q8.8 scale."""
-    rounded = (magnitude(table, uniform & 0x7FFF_FFFF) * scale + (1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT
+    mantissa, exponent, bias = normalize(scale)
+    code = magnitude(table, uniform & 0x7FFF_FFFF)
+    product = bias + truncated_product(code, mantissa, MANTISSA_W, SCALE_CUT)
+    rounded = (product >> (BASE_SHIFT + exponent)) & 0xFFFF
     return -rounded if uniform >> 31 else rounded
 
 
@@ -73,6 +99,7 @@ class Gng:
 
     def reset(self):
         self.load(0)
+        self.scale = 0
 
     def load(self, seed):
         self.state = [seeded(self.table, stream, seed) for stream in range(self.samples)]
@@ -102,8 +129,10 @@ class Gng:
             self.edges += 1
             if self.edges >= FILL - 1:
                 index = self.edges - (FILL - 1)
-                self.noise = [sample(self.table, self.uniform(stream, index), scale)
+                # The scale stage uses the scale register, loaded in the cycle before.
+                self.noise = [sample(self.table, self.uniform(stream, index), self.scale)
                               for stream in range(self.samples)]
+        self.scale = scale
         return valid, noise
 
 

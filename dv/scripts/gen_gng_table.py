@@ -9,13 +9,14 @@ from scipy.stats import norm
 MAG_W = 31      # uniform bits that address the table
 SUB_W = 2       # sub-segments per octave, as address bits
 OFFSET_W = 11   # offset inside a segment
-HIGH_W = 7      # offset bits that feed the c2 multiply
-GUARD_W = 3     # Horner bits below the output LSB
+HIGH_W = 6      # offset bits that feed the c2 multiply
+GUARD_W = 2     # Horner bits below the output LSB
+PRODUCT_CUT = 8 # slope-times-offset columns left out of the sum
 OUT_FRAC = 11   # the unit-normal LSB is 2^-OUT_FRAC
 Y_FRAC = OUT_FRAC + GUARD_W
 C0_W = 3 + Y_FRAC
-C1_W = 12
-C2_W = 8
+C1_W = 11
+C2_W = 7
 OCTAVES = 32
 STREAMS = 64
 MASK_SEED = 20261220
@@ -47,9 +48,19 @@ def segment_points(lz, sub):
     return offsets[used], first, first
 
 
+def truncated_product(slope, offsets):
+    """Slope times offset, summed without the partial products below column PRODUCT_CUT."""
+    slope, offsets = np.broadcast_arrays(np.maximum(slope, 0), offsets)
+    total = np.zeros(slope.shape, dtype=np.int64)
+    for bit in range(OFFSET_W):
+        row = np.where((offsets >> bit) & 1 == 1, slope << bit, 0)
+        total += row & ~((1 << PRODUCT_CUT) - 1)
+    return total
+
+
 def horner(c0, c1, c2, offsets):
     slope = c1 - ((c2 * (offsets >> (OFFSET_W - HIGH_W))) >> HIGH_W)
-    return slope, c0 - ((slope * offsets) >> OFFSET_W)
+    return slope, c0 - (truncated_product(slope, offsets) >> OFFSET_W)
 
 
 def worst_error(y, x_first, x_last):
@@ -109,6 +120,7 @@ def write_sv(path, rows, masks):
         f"  localparam int unsigned OFFSET_W = {OFFSET_W};",
         f"  localparam int unsigned HIGH_W = {HIGH_W};",
         f"  localparam int unsigned GUARD_W = {GUARD_W};",
+        f"  localparam int unsigned PRODUCT_CUT = {PRODUCT_CUT};",
         f"  localparam int unsigned C0_W = {C0_W};",
         f"  localparam int unsigned C1_W = {C1_W};",
         f"  localparam int unsigned C2_W = {C2_W};",
