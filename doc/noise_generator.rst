@@ -96,46 +96,111 @@ evaluated by Horner with truncating shifts:
 
 .. code-block:: text
 
-   slope     = c1 - ((c2 * t[10:4]) >> 7)
-   y         = c0 - ((slope * t) >> 11)
-   magnitude = y >> 3
+   slope     = c1 - ((c2 * t[10:5]) >> 6)
+   y         = c0 - (P(slope, t) >> 11)
+   magnitude = y >> 1
+
+P(slope, t) is the product of slope and t summed without the partial
+products slope[i] * t[j] for which i + j < 7. The table is fitted to this
+sum, so no correction term is added for the missing columns.
 
 ============  =====  ======  =============================================
 Value         Bits   LSB     Range
 ============  =====  ======  =============================================
-c0            17     2^-14   0 to 6.34
-c1            12     2^-14   0 to 0.196
-c2            8      2^-14   0 to 0.011
-slope, y      12,17  2^-14   never negative
+c0            15     2^-12   0 to 6.338
+c1            10     2^-12   0 to 0.196
+c2            6      2^-12   0 to 0.011
+slope, y      10,15  2^-12   never negative
 magnitude     14     2^-11   unit normal, 0 to 12,980 (6.338)
 ============  =====  ======  =============================================
 
 The generator fits each segment by least squares to the midpoints of the
 address runs that share an offset, rounds the coefficients, and then
-searches c0 and c1 nearby for the smallest worst error. It accepts only
-coefficients for which the slope and y stay non-negative at every offset,
-whether or not an address reaches it, and the core asserts this on its
-stage 1 registers. The worst error over every address is 0.754 LSB of
-2^-11, in the first segment of octave 1.
+searches c0 and c1 nearby for the smallest worst error, with the Horner
+steps computed exactly as the core does them. It accepts only coefficients
+for which the slope and y stay non-negative at every offset, whether or not
+an address reaches it, and the core asserts this on its stage 1 registers.
+The worst error over every address is 0.965 LSB of 2^-11, in the first
+segment of octave 3.
 
 We keep the coefficients in two case tables, one for c0 and one for c1
-and c2, because a single table of 128 x 37 bits is inferred as a ROM
-larger than the 4,096 bits that the synthesis flow accepts without a RAM
-macro.
+and c2, so that neither is inferred as a ROM above the 4,096 bits that the
+synthesis flow accepts without a RAM macro.
 
 Scaling
 -------
 
-The output is
+The scale is split once for all samples into a 10-bit mantissa m and an
+exponent e, and both are registered with a bias term:
 
 .. code-block:: text
 
-   rounded = (magnitude * scale + 2^14) >> 15
+   e    = leading zeros of scale (15 for scale 0 or 1)
+   m    = min(1023, round((scale << e) / 64))       round half up
+   bias = ((popcount(m) << 11) - m) >> 1  +  (1 << (8 + e))
+
+so that scale is m * 2^(6-e) up to the rounding of m. Each sample then
+computes
+
+.. code-block:: text
+
+   product = bias + Q(magnitude, m)
+   rounded = product[24:9] >> e
    noise   = sign ? -rounded : rounded
 
-with the magnitude in units of 2^-11 and the scale in units of 2^-8. The
-largest magnitude code times the largest scale gives 25,960, so the
-output never leaves 16 bits and no saturation stage is needed.
+Q(magnitude, m) is the product summed without the partial products
+magnitude[i] * m[j] for which i + j < 11. The first part of the bias is
+their mean value when the magnitude bits are equally likely 0 or 1, and
+the second part rounds the shift half up. The largest result is 25,976, so
+the output never leaves 16 bits and no saturation stage is needed.
+
+Widths
+------
+
+Two targets set every width: each segment within one LSB (2^-11) of
+``norm.ppf``, and the sample variance within 1% of the programmed value.
+We took the smallest table widths that meet the first, and gave the scale
+stage a small share of the second.
+
+The table widths come from the generator. With the other widths held, a
+step down in any one of them breaks the 1-LSB target:
+
+=================  ======  ==========================================
+Width              Chosen  With one bit less (or one column more
+                           dropped)
+=================  ======  ==========================================
+offset t           11      1.136 LSB
+t bits into c2     6       1.093 LSB
+guard bits of y    1       1.357 LSB (no guard, c1 9 and c2 5 bits)
+dropped columns    7       1.067 LSB (8 dropped)
+c1, c2             10, 6   the largest coefficient does not fit
+=================  ======  ==========================================
+
+The magnitude has 14 bits, because the tail reaches 6.338 sigma and the
+LSB is fixed at 2^-11 by the segment target. The offset is the widest
+field. The steepest segment (the first of octave 0) spans 0.186 sigma, or
+about 380 LSB, so with 11 offset bits the two ends of one offset's address run
+are 0.19 LSB apart, and with 10 bits 0.37 LSB.
+
+The scale stage works to the variance target. Its errors are relative to
+the programmed deviation, so the product only needs a fixed number of
+significant bits, which is why the scale is a mantissa and exponent:
+
+- Rounding the scale to 10 significant bits changes the deviation by at
+  most 2^-10 and the variance by at most 0.2% (0.195% at 0xFFFF, where m
+  stops at 1023).
+- The dropped columns of Q are worth at most 19,457 product units against
+  a deviation of 2^11 * m, at least 2^20 units, so under 2% of the
+  deviation, and the bias restores their mean. We compared the variance
+  with exact rounding of magnitude times the rounded scale on 400,000
+  model samples at 24 scales from 0x0040 to 0xFFFF, and the largest change
+  was 0.11% (at 0x0880). With 12 dropped columns it was 0.31% (at 0x1000),
+  because a single column was then left below the output LSB and the
+  rounding was biased.
+- The output rounding itself adds 1/12 LSB^2, which is 0.06% of the
+  variance at K x sigma = 0.75 (12 LSB) and reaches 1% only below
+  K x sigma = 0.18, where the 1/16 LLR output format cannot meet the
+  target with any scale stage.
 
 Pipeline
 --------
@@ -148,18 +213,19 @@ Stage  Work
 =====  ===============================================================
 0      generator state, uniform as the XOR of its words
 1      leading-zero count and normalizing shift
-2      table read, c2 multiply, slope
-3      slope multiply, magnitude
-4      scale multiply, rounding and sign, ``noise`` register
+2      c1 and c2 read, c2 multiply, slope
+3      c0 read, slope multiply, magnitude
+4      scale multiply, shift, rounding and sign, ``noise`` register
 =====  ===============================================================
 
 After a reset or a seed load, ``noise_valid`` is raised in the sixth
 enabled cycle, that is after five enabled clock edges, because the seeded
 state is dropped and four stages follow it. ``seed_load`` takes priority
-over ``enable`` and its cycle does not count. ``scale`` is sampled by
-stage 4, so a new scale applies from the next presented sample. The two
-multiplies of the core and the scale multiply each have a stage of their
-own.
+over ``enable`` and its cycle does not count. The split scale (m, e and
+the bias) is registered at every clock edge, enabled or not, and stage 4
+uses that register. A new ``scale`` therefore applies from the first
+sample presented at an enabled edge at least one cycle after the change.
+The three multiplies each have a stage of their own.
 
 Verification
 ------------
@@ -197,34 +263,46 @@ The results below were measured by ``make py-tests``.
 =====================================  ===================================
 Check                                  Result
 =====================================  ===================================
-Worst segment error                    0.754 LSB (limit 1)
+Worst segment error                    0.965 LSB (limit 1)
 Largest magnitude, address 0           6.338 sigma
 Largest captured sample (4 x 10^6)     4.750 sigma
-Variance error at 0.75, 2, 8.5 and 40  +0.076%, +0.054%, +0.011%, +0.016%
+Variance error at 0.75, 2, 8.5 and 40  +0.002%, +0.054%, -0.096%, +0.049%
 KS test at 2 (10^6 samples)            D = 0.000538, p = 0.93
 Largest stream or lag-1 correlation    0.027
 =====================================  ===================================
 
-Cell estimates are Yosys generic cells, from ``read_slang
---ignore-assertions`` of the four files, then ``synth -flatten`` and
-``stat`` on ``pfc_gng`` with 4 and 32 lanes. No make target runs this.
-They are not ASAP7 cells.
+Cells are ASAP7 standard cells after synthesis of ``pfc_syn_gng``, which
+fixes the layout build's configuration (4 lanes, so 8 samples):
 
-=================  ========  ===========
-Build              Samples   Cells
-=================  ========  ===========
-4 lanes            8         34,004
-32 lanes           64        270,800
-=================  ========  ===========
+.. code-block:: sh
+
+   syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1
+
+Slack is setup at WC and hold at BC, post-synthesis with an ideal clock.
+The earlier design had a 14 x 16 scale multiply, a full 12 x 11 slope
+multiply and 37-bit table entries.
+
+===================  =======  ==========  ==============  =============
+Design               Cells    Per sample  WC setup slack  BC hold slack
+===================  =======  ==========  ==============  =============
+earlier              37,247   4,656       +1,090.4 ps     +47.2 ps
+current              28,154   3,519       +1,312.9 ps     +47.2 ps
+===================  =======  ==========  ==============  =============
+
+Of the 3,519 cells of a sample, 1,988 are the inverse-CDF core and 1,531
+the uniform generator, the scale stage and the output register.
 
 Limitations
 -----------
 
-- A sample costs about 4,250 generic cells. Its uniform generator takes
-  370, the inverse-CDF core 2,550 (of which 970 for the table and 1,040 for
-  the two multiplies), and the scale multiply with rounding and sign 1,350.
-  At 4 lanes the unit takes more than half of the 60,000-cell layout
-  budget.
+- A sample costs about 3,500 cells, against an aim of 2,500. Each part
+  mapped alone by Yosys with the flow's ABC script (a side run, not a make
+  target) gives about 700 cells for the coefficient table, 590 for the
+  uniform generator, 300 for the leading-zero count and normalizing shift,
+  and 760 for the slope and curvature multiplies with their subtracts.
+  Every pipeline register also needs a hold multiplexer for ``enable``,
+  because the library has no enable flip-flop and clock gates are not
+  used.
 - The streams are taus88 sequences from states that differ by fixed masks.
   Because the generator is linear over GF(2), the XOR of two streams is the
   same sequence whatever the seed. That sequence is itself a taus88 stream,

@@ -70,7 +70,7 @@ module pfc_gng #(
   assign mantissa = rounded_mantissa[MANTISSA_W] ? '1 : rounded_mantissa[MANTISSA_W-1:0];
   assign weight = $countones(mantissa);
   assign bias = (((PRODUCT_W'(weight) << SCALE_CUT) - PRODUCT_W'(mantissa)) >> 1)
-              + (PRODUCT_W'(1) << (BASE_SHIFT - 1 + exponent));
+              + (PRODUCT_W'(1) << (BASE_SHIFT - 1 + 32'(exponent)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
