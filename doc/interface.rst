@@ -953,7 +953,11 @@ A frame stays open up to and including its TLAST beat.
   compared and counts nowhere.
 - A beat with ``err`` set is not compared. This covers the closing beat and
   the last data beat of a frame closed early. It still counts as step i of
-  its frame and marks the frame errored.
+  its frame and marks the frame errored. The two cannot be told apart at
+  decoded out, because both have TLAST and ``err`` set, either can have
+  zero TDATA with ``marker`` and ``sof`` clear, and the wait field of a
+  closing beat is not defined, so the last data step of a frame closed
+  early is never compared.
 - Every other beat of an open frame is compared. It adds L to BITS and the
   number of lanes that differ from the expected bits to ERRS.
 - At a TLAST beat the frame closes. It adds 1 to FRAMES when any of its
