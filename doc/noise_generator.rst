@@ -151,7 +151,7 @@ computes
 Q(magnitude, m) is the product summed without the partial products
 magnitude[i] * m[j] for which i + j < 11. The first part of the bias is
 their mean value when the magnitude bits are equally likely 0 or 1, and
-the second part rounds the shift half up. The largest result is 25,976, so
+the second part rounds the shift half up. The largest result is 25,935, so
 the output never leaves 16 bits and no saturation stage is needed.
 
 Widths
@@ -179,15 +179,15 @@ c1, c2             10, 6   the largest coefficient does not fit
 The magnitude has 14 bits, because the tail reaches 6.338 sigma and the
 LSB is fixed at 2^-11 by the segment target. The offset is the widest
 field. The steepest segment (the first of octave 0) spans 0.186 sigma, or
-about 380 LSB, so with 11 offset bits the two ends of one offset's address run
-are 0.19 LSB apart, and with 10 bits 0.37 LSB.
+about 380 LSB, so with 11 offset bits the two ends of one offset's
+address run are 0.19 LSB apart, and with 10 bits 0.37 LSB.
 
 The scale stage works to the variance target. Its errors are relative to
 the programmed deviation, so the product only needs a fixed number of
 significant bits, which is why the scale is a mantissa and exponent:
 
 - Rounding the scale to 10 significant bits changes the deviation by at
-  most 2^-10 and the variance by at most 0.2% (0.195% at 0xFFFF, where m
+  most 2^-10 and the variance by at most 0.2% (0.19% at 0xFFFF, where m
   stops at 1023).
 - The dropped columns of Q are worth at most 19,457 product units against
   a deviation of 2^11 * m, at least 2^20 units, so under 2% of the
