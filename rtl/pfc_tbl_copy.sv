@@ -42,6 +42,17 @@ module pfc_tbl_copy #(
   localparam int unsigned TERMS_W = 4 * DELAY_W;
   localparam int unsigned ENTRY_W = $bits(pfc_bank_entry_t);
 
+  // The default build would keep every copy (1,152 to 4,096 bits) in flops
+  // under the wrapper's own threshold, so its copies go to register-file
+  // tiles from 1,024 bits.
+`ifdef PFC_ASAP7_LAYOUT
+  localparam int unsigned MACRO_MIN_BITS = 512;
+`elsif PFC_ASAP7_MACROS
+  localparam int unsigned MACRO_MIN_BITS = 1024;
+`else
+  localparam int unsigned MACRO_MIN_BITS = 0;
+`endif
+
   logic [ROW_W-1:0] rd_addr;
   logic [3:0][DELAY_W-1:0] delay_data;
   logic [3:0][DELAY_W-1:0] fwd_data;
@@ -54,8 +65,10 @@ module pfc_tbl_copy #(
   // DELAY
   if (HOLD_DELAY) begin : g_delay
     pfc_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH(TERMS_W)
+        .DEPTH         (ROWS),
+        .WIDTH         (TERMS_W),
+        .MACRO_MIN_BITS(MACRO_MIN_BITS),
+        .READ_HOLD     (1'b0)
     ) u_ram (
         .clk  (clk),
         .we   (wr_delay),
@@ -72,8 +85,10 @@ module pfc_tbl_copy #(
   // FWD
   if (HOLD_FWD) begin : g_fwd
     pfc_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH(TERMS_W)
+        .DEPTH         (ROWS),
+        .WIDTH         (TERMS_W),
+        .MACRO_MIN_BITS(MACRO_MIN_BITS),
+        .READ_HOLD     (1'b0)
     ) u_ram (
         .clk  (clk),
         .we   (wr_fwd),
@@ -90,8 +105,10 @@ module pfc_tbl_copy #(
   // TAIL
   if (HOLD_TAIL) begin : g_tail
     pfc_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH(TAIL_W)
+        .DEPTH         (ROWS),
+        .WIDTH         (TAIL_W),
+        .MACRO_MIN_BITS(MACRO_MIN_BITS),
+        .READ_HOLD     (1'b0)
     ) u_ram (
         .clk  (clk),
         .we   (wr_tail),
@@ -109,8 +126,10 @@ module pfc_tbl_copy #(
   if (HOLD_TMASK) begin : g_tmask
     for (genvar word = 0; word < TMASK_WORDS; word++) begin : g_word
       pfc_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(TMASK_WORD_W)
+          .DEPTH         (ROWS),
+          .WIDTH         (TMASK_WORD_W),
+          .MACRO_MIN_BITS(MACRO_MIN_BITS),
+          .READ_HOLD     (1'b0)
       ) u_ram (
           .clk  (clk),
           .we   (wr_tmask[word]),
@@ -129,8 +148,10 @@ module pfc_tbl_copy #(
   if (HOLD_BANKMAP) begin : g_bankmap
     for (genvar access = 0; access < 8; access ++) begin : g_access
       pfc_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(ENTRY_W)
+          .DEPTH         (ROWS),
+          .WIDTH         (ENTRY_W),
+          .MACRO_MIN_BITS(MACRO_MIN_BITS),
+          .READ_HOLD     (1'b0)
       ) u_ram (
           .clk  (clk),
           .we   (wr_bankmap[access]),
