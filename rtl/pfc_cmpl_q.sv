@@ -224,7 +224,8 @@ module pfc_cmpl_q #(
 
   pfc_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(STATS_W)
+      .WIDTH(STATS_W),
+      .READ_HOLD(1'b0)
   ) u_stats_ram (
       .clk  (clk),
       .we   (stats_write),

@@ -111,7 +111,8 @@ module pfc_dout_fifo #(
 
   pfc_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk  (clk),
       .we   (ram_write),

@@ -18,7 +18,8 @@ module pfc_tbl_host #(
 
   pfc_ram_1r1w #(
       .DEPTH(1 << ADDR_W),
-      .WIDTH(32)
+      .WIDTH(32),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk  (clk),
       .we   (wr_valid),

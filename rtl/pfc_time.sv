@@ -136,7 +136,8 @@ module pfc_time #(
   // STORAGE
   pfc_ram_1r1w #(
       .DEPTH(DELAY),
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk  (clk),
       .we   (1'b1),
