@@ -496,9 +496,11 @@ clears a counter.
 
 An event counts in the cycle in which the block finds it, whatever happens
 to its frame later. DEC_SHORT and DEC_LONG count when the step or close
-notice that ends the frame enters the decoder head, UNDERRUN when the step
-after the gap enters it, and OFIFO_OVF when the frame's first dropped step
-reaches the output FIFO write. A frame that a soft reset aborts afterwards
+notice that ends the frame enters the decoder head, and UNDERRUN when the
+step after the gap enters it. OFIFO_OVF counts one cycle after the frame's
+first dropped step reaches the output FIFO write, because the event leaves
+the output unit from a register. It counts even when a soft reset starts
+in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
 whose step a soft reset flushes before that cycle is not counted. Every LLR
 beat that the input has dropped for want of a descriptor or for a full

@@ -401,7 +401,7 @@ module pfc_dout #(
   assign fifo_write = (write_data || write_close) && !srst;
 
   // Completion and events
-  pfc_pkg::pfc_events_t record_events;
+  pfc_pkg::pfc_events_t events_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,10 +411,13 @@ module pfc_dout #(
       dec_frame_steps <= '0;
       dec_frame_corrected <= '0;
       dec_frame_unsat <= '0;
-      record_events <= '0;
+      events_q <= '0;
     end else begin
       dec_frame_done <= frame_end && !srst;
-      record_events  <= '0;
+      events_q <= '0;
+      // A soft reset that starts with the first dropped step does not
+      // cancel its count.
+      events_q.pulse[pfc_pkg::CNT_OFIFO_OVF] <= overflow;
       if (frame_end && !srst) begin
         dec_frame_record <= event_record;
         dec_frame_steps <= new_steps;
@@ -430,21 +433,15 @@ module pfc_dout #(
         dec_frame_status.bank_conflict <= new_flags.bank_conflict;
         dec_frame_status.ofifo_overflow <= new_flags.ofifo_overflow;
         dec_frame_status.frame_err <= |new_flags;
-        record_events.pulse[pfc_pkg::CNT_CORRECTED] <= 1'b1;
-        record_events.pulse[pfc_pkg::CNT_UNSAT] <= 1'b1;
-        record_events.corrected_amount <= new_corrected;
-        record_events.unsat_amount <= new_unsat;
+        events_q.pulse[pfc_pkg::CNT_CORRECTED] <= 1'b1;
+        events_q.pulse[pfc_pkg::CNT_UNSAT] <= 1'b1;
+        events_q.corrected_amount <= new_corrected;
+        events_q.unsat_amount <= new_unsat;
       end
     end
   end
 
-  // The first dropped step counts in the cycle it reaches the FIFO write,
-  // also when a soft reset starts in that cycle, so this pulse bypasses the
-  // event register.
-  always_comb begin
-    events = record_events;
-    events.pulse[pfc_pkg::CNT_OFIFO_OVF] = overflow;
-  end
+  assign events = events_q;
 
   // OUTPUT FIFO
   pfc_dout_fifo #(

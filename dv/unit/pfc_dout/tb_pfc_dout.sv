@@ -436,6 +436,7 @@ module tb_pfc_dout;
   int got_beats;
   int got_overflow;
   int overflow_now;  // first dropped steps the model writes in this cycle
+  int overflow_last;  // the same, one cycle earlier
   longint exp_corrected_total;
   longint got_corrected_total;
   longint exp_unsat_total;
@@ -571,6 +572,7 @@ module tb_pfc_dout;
       error("output during reset");
     end
 
+    if (!(rst_n && !srst && checking)) overflow_last = 0;
     if (rst_n && !srst && checking) begin
       model_write(cycle);
 
@@ -633,11 +635,12 @@ module tb_pfc_dout;
       if (events.pulse[CNT_UNSAT]) got_unsat_total += events.unsat_amount;
       if (events.pulse[CNT_BANK_CONFLICT]) error("BANK_CONFLICT pulsed by pfc_dout");
       got_overflow += int'(events.pulse[CNT_OFIFO_OVF]);
-      // OFIFO_OVF counts in the cycle the first dropped step reaches the FIFO write.
-      if (int'(events.pulse[CNT_OFIFO_OVF]) != overflow_now) begin
+      // OFIFO_OVF pulses in the cycle after the first dropped step reaches the FIFO write.
+      if (int'(events.pulse[CNT_OFIFO_OVF]) != overflow_last) begin
         error($sformatf("OFIFO_OVF pulse %0d in cycle %0d, expected %0d", events.pulse[CNT_OFIFO_OVF],
-                        cycle, overflow_now));
+                        cycle, overflow_last));
       end
+      overflow_last = overflow_now;
     end
 
     // Inputs for the next cycle
