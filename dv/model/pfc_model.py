@@ -1552,8 +1552,9 @@ class DecoderPath:
                 if not self._flushed(found, slot + HEAD):
                     checker.regs.event_at(slot + HEAD, CNT_DEC_SHORT if frame.short else CNT_DEC_LONG)
             step = frame.overflow_step
+            # The count follows the FIFO write by one cycle, also when a soft reset starts at the write.
             if step is not None and not self._flushed(step.arrival, step.slot + latency):
-                checker.regs.event_at(step.slot + latency, CNT_OFIFO_OVF)
+                checker.regs.event_at(step.slot + latency + 1, CNT_OFIFO_OVF)
 
         # records and their counter events
         for frame in self.frames:
