@@ -132,9 +132,10 @@ Events
   counter i below 15. A DEC_SHORT pulse with ``dec_short_two`` set adds two,
   because a close notice carried on a step that ends its own frame short
   ends two frames in one cycle. pfc_rmrx registers its pulses with the step
-  that enters the head, and the OFIFO_OVF pulse of pfc_dout comes from the
-  FIFO write stage without a register, so each event counts in the cycle
-  the specification names.
+  that enters the head, so each of its events counts in the cycle the
+  specification names. pfc_dout registers the OFIFO_OVF pulse of its FIFO
+  write stage with its record pulses, so that event counts one cycle after
+  the write.
 
   Inside pfc_regs, pfc_regs_axi holds the two-entry AXI4-Lite channel
   buffers and pfc_regs_bist the test-path registers at 0x400 to 0x44C.
