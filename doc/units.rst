@@ -163,6 +163,13 @@ pfc_dout       128 x 28                    32 x 20
 host           2048 x 32                   512 x 32
 =============  ==========================  ==========================
 
+Every reader copy is read in every cycle, and its reader takes the row in
+the cycle after the read, so the copies have no read hold. In the default
+build each copy RAM is one fakeregfile_128x64 tile, because pfc_tbl_copy
+gives the wrapper a threshold of 1,024 bits in place of the build's 4,097.
+The layout build keeps its 512-bit threshold, so its 32 x 9 copies stay in
+flops and the others are tiles.
+
 A reader reads a slot only while the slot is locked, and a locked slot
 is never written, so a row write never meets a read of the same row that
 is used. The host copy forwards a word written at the edge at which it is
