@@ -191,4 +191,29 @@ zero counts. The RAM has one write port. The encoder writes its count with
 the last-data note and the decoder with the completion, so the two never
 meet in one queue. The read address is the head index of the next cycle,
 and a word written to the head entry as it is read is forwarded from a
-register.
+register. The RAM is read in every cycle and has no read hold.
+
+Descriptor-queue storage
+------------------------
+
+Each descriptor queue (``pfc_desc_q``) keeps the fields known at the push
+(descriptor, completion record, fresh flag, period length, active count and
+offset) in a ``pfc_ram_1r1w`` of depth words, 65 bits wide in the default
+build. The length remainder and period count arrive a few cycles after the
+push from ``pfc_len_mod``, so they stay in flops with the ready flags. In
+every macro build the wrapper gets a threshold of 512 bits, so the default
+build places each queue in two fakeregfile_32x46 tiles and the layout build
+(61 bits, 488 in all) keeps it in flops.
+
+The head and the entry behind it are shown from registers, as the LLR input
+needs:
+
+- A push that lands on the head or the entry behind it of the next cycle
+  loads that register directly.
+- A pop moves the entry behind the head into the head and loads the entry
+  behind it from the RAM.
+- The RAM is read in every cycle at two entries behind the head of the next
+  cycle, so its word is ready for a pop in the following cycle, also for
+  pops in consecutive cycles.
+- A push into the word being read is forwarded from a register, because the
+  tiles do not define a read of a word written at the same edge.

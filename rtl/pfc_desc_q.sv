@@ -40,25 +40,44 @@ module pfc_desc_q #(
     input logic start  // a popped frame issued its first step or bound
 );
 
-  localparam int unsigned RECORD_W = pfc_pkg::pfc_types#(CFG)::RECORD_W;
-  localparam int unsigned T_W = pfc_pkg::pfc_types#(CFG)::T_W;
+  // The field struct takes its widths from CFG itself, because a local
+  // struct sized through pfc_types does not build in Verilator 5.052.
+  localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
+  localparam int unsigned T_W = $clog2(CFG.t_max + 1);
   localparam int unsigned PHASE_W = pfc_pkg::pfc_types#(CFG)::PHASE_W;
   localparam int unsigned PERIOD_W = pfc_pkg::PERIOD_W;
-  localparam int unsigned PROC_W = pfc_pkg::pfc_types#(CFG)::PROC_W;
+  localparam int unsigned PROC_W = $clog2(CFG.num_proc + 1);
   localparam int unsigned OFS_W = pfc_pkg::OFS_W;
   localparam int unsigned INDEX_W = pfc_pkg::clog2_min1(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
 
+  // The default build would keep the entries in flops under the wrapper's
+  // own threshold, so every macro build takes tiles from 512 bits.
+`ifdef PFC_ASAP7_MACROS
+  localparam int unsigned MACRO_MIN_BITS = 512;
+`else
+  localparam int unsigned MACRO_MIN_BITS = 0;
+`endif
+
   // STORAGE
-  desc_t [DEPTH-1:0] entry_desc;
-  logic [DEPTH-1:0][RECORD_W-1:0] entry_record;
-  logic [DEPTH-1:0] entry_fresh;
-  logic [DEPTH-1:0][T_W-1:0] entry_period_len;
+  // Fields known at the push sit in RAM. The remainder comes back later and
+  // is kept in flops with the ready flags.
+  localparam int unsigned DESC_W = pfc_pkg::TAG_W + pfc_pkg::LEN_W + 2 + $bits(pfc_pkg::pfc_rate_e);
+
+  typedef struct packed {
+    logic [DESC_W-1:0]   desc;
+    logic [RECORD_W-1:0] record;
+    logic                fresh;
+    logic [T_W-1:0]      period_len;
+    logic [PROC_W-1:0]   active;
+    logic [OFS_W-1:0]    offset;
+  } fields_t;
+
+  localparam int unsigned FIELDS_W = $bits(fields_t);
+
   logic [DEPTH-1:0][PHASE_W-1:0] entry_len_mod;
   logic [DEPTH-1:0][PERIOD_W-1:0] entry_len_periods;
-  logic [DEPTH-1:0][PROC_W-1:0] entry_active;
-  logic [DEPTH-1:0][OFS_W-1:0] entry_offset;
   logic [DEPTH-1:0] entry_ready;  // remainder written back
 
   logic [INDEX_W-1:0] head_index;
@@ -79,6 +98,24 @@ module pfc_desc_q #(
   logic [INDEX_W-1:0] next_index_next;
   logic next_push;
   logic next_mod;
+  fields_t push_fields;
+  fields_t head_fields;
+  fields_t next_fields;
+  fields_t read_fields;
+  logic [INDEX_W-1:0] read_index;
+  logic [FIELDS_W-1:0] ram_word;
+  logic read_bypass_q;
+  fields_t read_bypass_fields;
+
+  function automatic logic [INDEX_W-1:0] advance(input logic [INDEX_W-1:0] index,
+                                                 input int unsigned by);
+    logic [INDEX_W-1:0] result;
+    result = index;
+    for (int unsigned i = 0; i < by; i++) begin
+      result = (result == LAST_INDEX) ? '0 : result + 1'b1;
+    end
+    return result;
+  endfunction
 
   // A popped frame keeps its place until it starts. The host then sees prefetched frames as
   // queued, and the entries held never exceed the depth.
@@ -148,14 +185,6 @@ module pfc_desc_q #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (push_accept && tail_index == INDEX_W'(i)) begin
-        entry_desc[i] <= push_desc;
-        entry_record[i] <= push_record;
-        entry_fresh[i] <= push_fresh;
-        entry_period_len[i] <= push_period_len;
-        entry_active[i] <= push_active;
-        entry_offset[i] <= push_offset;
-      end
       if (mod_valid && mod_index == INDEX_W'(i)) begin
         entry_len_mod[i] <= mod_len_mod;
         entry_len_periods[i] <= mod_len_periods;
@@ -163,12 +192,57 @@ module pfc_desc_q #(
     end
   end
 
+  assign push_fields = '{
+          desc: push_desc,
+          record: push_record,
+          fresh: push_fresh,
+          period_len: push_period_len,
+          active: push_active,
+          offset: push_offset
+      };
+
+  // The RAM reads two entries behind the head of the next cycle, so that a
+  // pop can refill the entry behind the head from it.
+  assign read_index = pop_accept ? advance(head_index, 3) : advance(head_index, 2);
+
+  pfc_ram_1r1w #(
+      .DEPTH         (DEPTH),
+      .WIDTH         (FIELDS_W),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS),
+      .READ_HOLD     (1'b0)
+  ) u_ram (
+      .clk  (clk),
+      .we   (push_accept && !clear),
+      .waddr(tail_index),
+      .wdata(push_fields),
+      .re   (1'b1),
+      .raddr(read_index),
+      .rdata(ram_word)
+  );
+
+  // A push into the word being read is forwarded, because the register
+  // file tiles do not define a read of a word written at the same edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bypass_q <= 1'b0;
+    end else begin
+      read_bypass_q <= push_accept && (tail_index == read_index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_accept) begin
+      read_bypass_fields <= push_fields;
+    end
+  end
+
+  assign read_fields = read_bypass_q ? read_bypass_fields : fields_t'(ram_word);
+
   // HEAD
-  // The head is shown from registers loaded with the next state of the
-  // queue, so that no index mux lies between the queue and the compares of
-  // the LLR input.
-  assign head_index_next = !pop_accept ? head_index :
-      (head_index == LAST_INDEX) ? '0 : head_index + 1'b1;
+  // The head and the entry behind it are shown from registers loaded with
+  // the next state of the queue, so that no index mux lies between the
+  // queue and the compares of the LLR input.
+  assign head_index_next = pop_accept ? advance(head_index, 1) : head_index;
   assign count_next = count + COUNT_W'(push_accept) - COUNT_W'(pop_accept);
   assign head_push = push_accept && (tail_index == head_index_next);
   assign head_mod = mod_valid && (mod_index == head_index_next);
@@ -185,19 +259,9 @@ module pfc_desc_q #(
 
   always_ff @(posedge clk) begin
     if (head_push) begin
-      head_desc <= push_desc;
-      head_record <= push_record;
-      head_fresh <= push_fresh;
-      head_period_len <= push_period_len;
-      head_active <= push_active;
-      head_offset <= push_offset;
-    end else begin
-      head_desc <= entry_desc[head_index_next];
-      head_record <= entry_record[head_index_next];
-      head_fresh <= entry_fresh[head_index_next];
-      head_period_len <= entry_period_len[head_index_next];
-      head_active <= entry_active[head_index_next];
-      head_offset <= entry_offset[head_index_next];
+      head_fields <= push_fields;
+    end else if (pop_accept) begin
+      head_fields <= next_fields;
     end
     if (head_mod) begin
       head_len_mod <= mod_len_mod;
@@ -208,8 +272,15 @@ module pfc_desc_q #(
     end
   end
 
+  assign head_desc = head_fields.desc;
+  assign head_record = head_fields.record;
+  assign head_fresh = head_fields.fresh;
+  assign head_period_len = head_fields.period_len;
+  assign head_active = head_fields.active;
+  assign head_offset = head_fields.offset;
+
   // ENTRY BEHIND THE HEAD
-  assign next_index_next = (head_index_next == LAST_INDEX) ? '0 : head_index_next + 1'b1;
+  assign next_index_next = advance(head_index_next, 1);
   assign next_push = push_accept && (tail_index == next_index_next);
   assign next_mod = mod_valid && (mod_index == next_index_next);
 
@@ -226,11 +297,9 @@ module pfc_desc_q #(
 
   always_ff @(posedge clk) begin
     if (next_push) begin
-      next_desc  <= push_desc;
-      next_fresh <= push_fresh;
-    end else begin
-      next_desc  <= entry_desc[next_index_next];
-      next_fresh <= entry_fresh[next_index_next];
+      next_fields <= push_fields;
+    end else if (pop_accept) begin
+      next_fields <= read_fields;
     end
     if (next_mod) begin
       next_len_mod <= mod_len_mod;
@@ -239,7 +308,15 @@ module pfc_desc_q #(
     end
   end
 
+  assign next_desc  = next_fields.desc;
+  assign next_fresh = next_fields.fresh;
+
   // ASSERTIONS
+  initial begin
+    assert ($bits(push_desc) == DESC_W)
+    else $fatal(1, "pfc_desc_q: descriptor of %0d bits, expected %0d", $bits(push_desc), DESC_W);
+  end
+
 `ifndef SYNTHESIS
   logic assert_off;
   assign assert_off = !rst_n;
