@@ -401,6 +401,14 @@ module tb_pfc_tbl;
     endcase
   endfunction
 
+  // Phase of the row that a table word belongs to, -1 for PARAM, PUNCT and
+  // reserved words
+  function automatic int written_phase(logic [15:0] index);
+    if (index[15:8] == 8'h01 || index[15:8] == 8'h04) return int'(index[7:2]);
+    if (index[15:9] == 7'h04) return int'(index[8:3]);
+    return -1;
+  endfunction
+
   // Host reads, host writes and all five readers in the same cycles. The
   // read data of each cycle is checked against the words before that
   // cycle's write, and the rows against the words of the cycle before.
@@ -414,6 +422,7 @@ module tb_pfc_tbl;
     logic [NUM_RD-1:0] slot_asked;
     logic [NUM_RD-1:0][PHASE_W-1:0] phase_asked;
     tbl_row_t [NUM_RD-1:0] expected_rows;
+    logic [NUM_RD-1:0] row_written;
     bit rows_pending;
     bit write_now;
     logic [15:0] write_index;
@@ -448,6 +457,7 @@ module tb_pfc_tbl;
       checks++;
       if (rows_pending) begin
         for (int port = 0; port < NUM_RD; port++) begin
+          if (row_written[port]) continue;
           if (rd_row[port] !== expected_rows[port])
             $fatal(
                 1,
@@ -494,6 +504,13 @@ module tb_pfc_tbl;
       end
       slot_asked  = rd_slot;
       phase_asked = rd_phase;
+      // A row written at the edge of its read is not checked, because the
+      // register-file tiles do not define that read. Readers use only rows
+      // of locked slots, which are never written.
+      for (int port = 0; port < NUM_RD; port++) begin
+        row_written[port] = write_now && slot_asked[port] == write_slot &&
+            written_phase(write_index) == int'(phase_asked[port]);
+      end
       for (int port = 0; port < NUM_RD; port++)
       expected_rows[port] = reader_view(port, model_row(slot_asked[port], phase_asked[port]));
       rows_pending = 1'b1;
