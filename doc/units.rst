@@ -132,9 +132,10 @@ Events
   counter i below 15. A DEC_SHORT pulse with ``dec_short_two`` set adds two,
   because a close notice carried on a step that ends its own frame short
   ends two frames in one cycle. pfc_rmrx registers its pulses with the step
-  that enters the head, and the OFIFO_OVF pulse of pfc_dout comes from the
-  FIFO write stage without a register, so each event counts in the cycle
-  the specification names.
+  that enters the head, so each of its events counts in the cycle the
+  specification names. pfc_dout registers the OFIFO_OVF pulse of its FIFO
+  write stage with its record pulses, so that event counts one cycle after
+  the write.
 
   Inside pfc_regs, pfc_regs_axi holds the two-entry AXI4-Lite channel
   buffers and pfc_regs_bist the test-path registers at 0x400 to 0x44C.
@@ -162,6 +163,13 @@ pfc_dout       128 x 28                    32 x 20
 host           2048 x 32                   512 x 32
 =============  ==========================  ==========================
 
+Every reader copy is read in every cycle, and its reader takes the row in
+the cycle after the read, so the copies have no read hold. In the default
+build each copy RAM is one fakeregfile_128x64 tile, because pfc_tbl_copy
+gives the wrapper a threshold of 1,024 bits in place of the build's 4,097.
+The layout build keeps its 512-bit threshold, so its 32 x 9 copies stay in
+flops and the others are tiles.
+
 A reader reads a slot only while the slot is locked, and a locked slot
 is never written, so a row write never meets a read of the same row that
 is used. The host copy forwards a word written at the edge at which it is
@@ -183,4 +191,29 @@ zero counts. The RAM has one write port. The encoder writes its count with
 the last-data note and the decoder with the completion, so the two never
 meet in one queue. The read address is the head index of the next cycle,
 and a word written to the head entry as it is read is forwarded from a
-register.
+register. The RAM is read in every cycle and has no read hold.
+
+Descriptor-queue storage
+------------------------
+
+Each descriptor queue (``pfc_desc_q``) keeps the fields known at the push
+(descriptor, completion record, fresh flag, period length, active count and
+offset) in a ``pfc_ram_1r1w`` of depth words, 65 bits wide in the default
+build. The length remainder and period count arrive a few cycles after the
+push from ``pfc_len_mod``, so they stay in flops with the ready flags. In
+every macro build the wrapper gets a threshold of 512 bits, so the default
+build places each queue in two fakeregfile_32x46 tiles and the layout build
+(61 bits, 488 in all) keeps it in flops.
+
+The head and the entry behind it are shown from registers, as the LLR input
+needs:
+
+- A push that lands on the head or the entry behind it of the next cycle
+  loads that register directly.
+- A pop moves the entry behind the head into the head and loads the entry
+  behind it from the RAM.
+- The RAM is read in every cycle at two entries behind the head of the next
+  cycle, so its word is ready for a pop in the following cycle, also for
+  pops in consecutive cycles.
+- A push into the word being read is forwarded from a register, because the
+  tiles do not define a read of a word written at the same edge.
