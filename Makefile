@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests sweep regress formal formal-deep synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests sweep regress formal formal-deep formal-queues synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -156,6 +156,28 @@ formal-deep:
 	@mkdir -p $(BUILD)/formal
 	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby bmc_two > $(BUILD)/formal/bmc_two.log 2>&1 \
 	  && echo "formal: pfc_banks bmc_two passed" || { tail -20 $(BUILD)/formal/bmc_two.log; echo "formal: pfc_banks bmc_two failed"; exit 1; }
+
+# Queue proofs: each task of dv/formal/pfc_queues.sby in its own directory,
+# JOBS at a time. A task listed in dv/tests/known_issues.txt as
+# formal:<task> is reported and does not fail the target.
+QUEUE_TASKS := desc_q desc_q_entry cmpl_q_enc cmpl_q_enc_record cmpl_q_dec cmpl_q_dec_record cmpl_q_race
+
+formal-queues:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach task,$(QUEUE_TASKS),$(BUILD)/formal/queues_$(task).result) || true
+	@fail=0; for task in $(QUEUE_TASKS); do \
+	  reason=$$({ grep "^formal:$$task " dv/tests/known_issues.txt || true; } | cut -d' ' -f2-); \
+	  if grep -qx PASS $(BUILD)/formal/queues_$$task.result 2>/dev/null; then \
+	    if [ -n "$$reason" ]; then echo "PASS formal:$$task (listed as a known issue; remove it from the list)"; \
+	    else echo "formal: pfc_queues $$task passed"; fi; \
+	  elif [ -n "$$reason" ]; then echo "KNOWN formal:$$task: $$reason"; \
+	  else tail -20 $(BUILD)/formal/queues_$$task.log; echo "formal: pfc_queues $$task failed"; fail=1; fi; \
+	done; [ $$fail -eq 0 ]
+
+$(BUILD)/formal/queues_%.result: FORCE
+	@rm -f $@
+	@sby -f -d $(BUILD)/formal/queues_$* dv/formal/pfc_queues.sby $* > $(BUILD)/formal/queues_$*.log 2>&1 \
+	  && echo PASS > $@ || echo FAIL > $@
 
 # SYNTHESIS (outside CI)
 # Both builds keep the module hierarchy, so that each unit is mapped once and
