@@ -1,0 +1,414 @@
+// Decoded-out latency of every step and marker against its nominal slot, from the LLR stream and the host writes.
+module pfc_tb_latency #(
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [                   15:0] s_axil_awaddr,
+    input logic                           s_axil_awvalid,
+    input logic                           s_axil_awready,
+    input logic [                   31:0] s_axil_wdata,
+    input logic [                    3:0] s_axil_wstrb,
+    input logic                           s_axil_wvalid,
+    input logic                           s_axil_wready,
+    input logic [                    1:0] s_axil_bresp,
+    input logic                           s_axil_bvalid,
+    input logic                           s_axil_bready,
+    input logic [                   15:0] s_axil_araddr,
+    input logic                           s_axil_arvalid,
+    input logic                           s_axil_arready,
+    input logic                           s_axil_rvalid,
+    input logic                           s_axil_rready,
+    input logic                           rx_llr_tvalid,
+    input logic [ pfc_pkg::PK_USER_W-1:0] rx_llr_tuser,
+    input logic [pfc_pkg::DEC_USER_W-1:0] m_dec_tuser,
+    input logic                           m_dec_tlast,
+    input logic                           m_dec_tvalid,
+    input logic                           m_dec_tready
+);
+  import pfc_pkg::*;
+
+  localparam longint P = 1;  // packing allowance
+  localparam longint LAT_DEC_PORT = longint'(D_RX + dec_latency(CFG) + D_OUT);
+  localparam longint WAIT_SATURATED = (1 << WAIT_W) - 1;
+  // A step waits for its slot at most as long as the LLR buffer can hold the
+  // steps ahead of it, two per beat, plus a slot per frame start. After this
+  // many idle cycles the previous step's nominal slot lies behind the place
+  // of the next frame's first step, so a fresh frame's first step gets
+  // n = p + P exactly.
+  localparam longint IDLE_MIN = 4 * longint'(CFG.llr_buf_depth) + 8;
+  localparam int MAX_FRAMES = 64;
+
+  localparam logic [15:0] CTRL_ADDR = 16'h010;
+  localparam logic [15:0] DEC_DESC_LEN_ADDR = 16'h220;
+  localparam logic [15:0] DEC_DESC_PUSH_ADDR = 16'h224;
+  localparam logic [15:0] TBL_ADDR_ADDR = 16'h300;
+  localparam logic [15:0] TBL_DATA_ADDR = 16'h304;
+
+  typedef struct {
+    int unsigned seq;  // order of acceptance
+    logic [LEN_W-1:0] length;
+    logic [1:0] rate;
+    logic slot;
+    bit fresh;
+    bit term;
+    int unsigned tail;  // tail steps of a terminated frame
+  } desc_rec_t;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    longint first_cycle;
+    bit known;  // descriptor and puncture pattern found
+    bit anchored;  // fresh and after IDLE_MIN idle cycles, or first after a reset
+    desc_rec_t desc;
+    longint place[$];  // p(i) of every complete step
+    bit marker[$];  // marker of every started step
+  } llr_frame_t;
+
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // HOST WRITES AND READS
+  logic [15:0] aw_queue[$];
+  logic [35:0] w_queue[$];
+  logic [15:0] ar_queue[$];
+  logic dec_srst;
+  logic [LEN_W-1:0] dec_len;
+  logic [15:0] tbl_index;
+  logic tbl_slot;
+  logic [1:0][15:0] punct;
+  logic [1:0][6:0] period;
+  logic [1:0][CFG.t_max-1:0][8:0] tail;
+  longint chain_steps;  // information steps of the open chain
+  int unsigned desc_count;
+  bit last_term;  // previous accepted decoder descriptor was terminated
+  desc_rec_t desc_by_tag[logic [TAG_W-1:0]];
+
+  // A write or read takes effect at the edge at which its BVALID or RVALID
+  // is first asserted, so it is applied in that cycle, ahead of the beats.
+  logic b_busy;
+  logic r_busy;
+
+  task automatic host_reset();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    dec_srst  = 1'b0;
+    last_term = 1'b1;
+    desc_by_tag.delete();
+  endtask
+
+  task automatic host_cycle();
+    if (s_axil_awvalid && s_axil_awready) aw_queue.push_back(s_axil_awaddr);
+    if (s_axil_wvalid && s_axil_wready) w_queue.push_back({s_axil_wstrb, s_axil_wdata});
+    if (s_axil_arvalid && s_axil_arready) ar_queue.push_back(s_axil_araddr);
+    if (s_axil_bvalid && !b_busy && aw_queue.size() != 0 && w_queue.size() != 0) begin
+      logic [15:0] address;
+      logic [35:0] write;
+      bit okay;
+      address = aw_queue.pop_front();
+      write = w_queue.pop_front();
+      okay = s_axil_bresp == 2'd0;
+      if (okay && address == CTRL_ADDR) begin
+        dec_srst = write[1];
+        if (write[1]) last_term = 1'b1;
+      end
+      if (okay && address == DEC_DESC_LEN_ADDR) dec_len = write[LEN_W-1:0];
+      if (okay && address == DEC_DESC_PUSH_ADDR) begin
+        desc_rec_t desc;
+        desc.seq = desc_count;
+        desc.length = dec_len;
+        desc.rate = write[2:1];
+        desc.slot = write[0];
+        desc.fresh = last_term;
+        desc.term = write[3];
+        if (last_term) chain_steps = 0;
+        chain_steps += longint'(dec_len);
+        desc.tail = period[write[0]] == 0 ? 0 :
+            int'(tail[write[0]][chain_steps%longint'(period[write[0]])]);
+        desc_by_tag[write[31:16]] = desc;
+        desc_count++;
+        last_term = write[3];
+      end
+      if (okay && address == TBL_ADDR_ADDR) begin
+        tbl_index = write[15:0];
+        tbl_slot  = write[16];
+      end
+      if (address == TBL_DATA_ADDR && write[35:32] == 4'hF) begin
+        if (okay && tbl_index == 16'h000) period[tbl_slot] = write[14:8];
+        if (okay && tbl_index >= 16'h100 && tbl_index < 16'h100 + 16'(4 * CFG.t_max) &&
+            tbl_index[1:0] == 2'd2)
+          tail[tbl_slot][(tbl_index-16'h100)/4] = write[8:0];
+        if (okay && tbl_index == 16'h001) punct[tbl_slot] = write[15:0];
+        tbl_index = tbl_index + 1'b1;
+      end
+    end
+    if (s_axil_rvalid && !r_busy && ar_queue.size() != 0) begin
+      if (ar_queue.pop_front() == TBL_DATA_ADDR) tbl_index = tbl_index + 1'b1;
+    end
+  endtask
+
+  // LLR FRAMES
+  // Each frame start opens a record. The walk splits the halves into steps
+  // with the bound descriptor's puncture pattern and keeps the place p(i)
+  // and the marker of every step.
+  llr_frame_t frames[$];
+  bit llr_in_frame;
+  bit llr_after_reset;  // no frame start since the last reset
+  int unsigned llr_step;
+  int unsigned llr_half;
+  longint last_llr_cycle;
+
+  function automatic bit v_sent(llr_frame_t frame, int unsigned step);
+    logic [3:0] pattern;
+    pattern = punct[frame.desc.slot][4*frame.desc.rate+:4];
+    return pattern[step%(int'(frame.desc.rate)+1)];
+  endfunction
+
+  task automatic llr_reset();
+    frames.delete();
+    llr_after_reset = 1'b1;
+    llr_in_frame = 1'b0;
+    last_llr_cycle = -IDLE_MIN - 1;
+  endtask
+
+  task automatic llr_cycle();
+    if (dec_srst) begin
+      llr_after_reset = 1'b1;
+      llr_in_frame = 1'b0;
+      last_llr_cycle = -IDLE_MIN - 1;
+    end else if (rx_llr_tvalid) begin
+      int halves;
+      halves = rx_llr_tuser[0] ? 1 : 2;
+      for (int h = 0; h < halves; h++) begin
+        if (rx_llr_tuser[1+h]) begin
+          llr_frame_t frame;
+          frame.tag = h == 0 ? rx_llr_tuser[22:7] : rx_llr_tuser[38:23];
+          frame.first_cycle = cycle;
+          frame.known = desc_by_tag.exists(frame.tag);
+          if (frame.known) frame.desc = desc_by_tag[frame.tag];
+          frame.anchored = frame.known && (llr_after_reset ||
+              (frame.desc.fresh && h == 0 && cycle - last_llr_cycle > IDLE_MIN));
+          llr_after_reset = 1'b0;
+          frames.push_back(frame);
+          if (frames.size() > MAX_FRAMES) void'(frames.pop_front());
+          llr_in_frame = 1'b1;
+          llr_step = 0;
+          llr_half = 0;
+        end
+        if (llr_in_frame && frames[$].known) begin
+          if (llr_half == 0) frames[$].marker.push_back(rx_llr_tuser[5+h]);
+          llr_half++;
+          if (llr_half == 1 + int'(v_sent(frames[$], llr_step))) begin
+            frames[$].place.push_back(h == 0 ? cycle - 1 : cycle);
+            llr_step++;
+            llr_half = 0;
+          end
+        end
+        if (rx_llr_tuser[3+h]) llr_in_frame = 1'b0;
+      end
+      last_llr_cycle = cycle;
+    end
+  endtask
+
+  // DECODED BEATS
+  // A beat is checked when it is first offered. Its nominal slot follows
+  // from the specification's delay: n = offer - wait - LAT_DEC_PORT + P.
+  // Closing and err beats carry no defined wait and are skipped.
+  logic beat_held;
+  bit dec_open;
+  bit dec_known;
+  int dec_frame;  // index into frames, -1 when not found
+  int unsigned dec_step;
+  longint dec_first;
+  longint dec_last;
+  bit dec_have_last;
+  bit prev_complete;
+  desc_rec_t prev_desc;
+  longint prev_last;
+  int unsigned prev_tail;  // tail steps received of the previous frame
+
+  // Checks of the current edge, registered for the concurrent assertions
+  logic check_step;
+  logic check_anchor;
+  logic check_chain;
+  logic check_order;
+  logic check_marker;
+  longint got_nominal;
+  longint expected_nominal;
+  longint order_floor;
+  logic got_marker;
+  logic expected_marker;
+
+  int unsigned count_frames;
+  int unsigned count_unchecked;  // err beats and saturated waits
+  int unsigned count_steps;
+  int unsigned count_anchored;
+  int unsigned count_chained;
+  int unsigned count_markers;
+  int unsigned count_anchored_frames;
+
+  function automatic int find_frame(logic [TAG_W-1:0] tag, longint offer);
+    for (int i = frames.size() - 1; i >= 0; i--) begin
+      if (frames[i].tag == tag && frames[i].first_cycle <= offer - LAT_DEC_PORT + 1) return i;
+    end
+    return -1;
+  endfunction
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_reset();
+      llr_reset();
+      b_busy <= 1'b0;
+      r_busy <= 1'b0;
+      beat_held <= 1'b0;
+      dec_open = 1'b0;
+      dec_have_last = 1'b0;
+      prev_complete = 1'b0;
+      check_step   <= 1'b0;
+      check_anchor <= 1'b0;
+      check_chain  <= 1'b0;
+      check_order  <= 1'b0;
+      check_marker <= 1'b0;
+    end else begin
+      check_step   <= 1'b0;
+      check_anchor <= 1'b0;
+      check_chain  <= 1'b0;
+      check_order  <= 1'b0;
+      check_marker <= 1'b0;
+      host_cycle();
+      llr_cycle();
+      b_busy    <= s_axil_bvalid && !s_axil_bready;
+      r_busy    <= s_axil_rvalid && !s_axil_rready;
+      beat_held <= m_dec_tvalid && !m_dec_tready;
+      if (dec_srst) begin
+        dec_open = 1'b0;
+        dec_have_last = 1'b0;
+        prev_complete = 1'b0;
+      end else if (m_dec_tvalid && !beat_held) begin
+        longint wait_cycles;
+        longint nominal;
+        bit err;
+        bit sof;
+        wait_cycles = longint'(m_dec_tuser[14:3]);
+        err = m_dec_tuser[2];
+        sof = m_dec_tuser[1];
+        nominal = cycle - wait_cycles - LAT_DEC_PORT + P;
+        if (err || wait_cycles == WAIT_SATURATED) begin
+          count_unchecked++;
+          dec_open = 1'b0;
+          prev_complete = 1'b0;
+        end else begin
+          got_nominal <= nominal;
+          if (sof) begin
+            dec_frame = find_frame(m_dec_tuser[30:15], cycle);
+            dec_known = dec_frame >= 0 && frames[dec_frame].known;
+            dec_open  = 1'b1;
+            dec_step  = 0;
+            count_frames++;
+            dec_first = nominal;
+            if (dec_have_last) begin
+              check_order <= 1'b1;
+              order_floor <= dec_last + 1;
+            end
+            if (dec_known && frames[dec_frame].anchored && frames[dec_frame].place.size() != 0) begin
+              check_anchor <= 1'b1;
+              expected_nominal <= frames[dec_frame].place[0] + P;
+              count_anchored_frames++;
+            end else if (dec_known && prev_complete && frames[dec_frame].place.size() != 0 &&
+                         frames[dec_frame].desc.seq == prev_desc.seq + 1) begin
+              // The step before is the last received step of the previous
+              // frame, its tail included. A fresh frame starts a run.
+              longint previous_slot;
+              bit run_start;
+              previous_slot = prev_last + longint'(prev_tail);
+              run_start = frames[dec_frame].desc.fresh;
+              check_chain <= 1'b1;
+              expected_nominal <= run_start && frames[dec_frame].place[0] + P > previous_slot + 1 ?
+                  frames[dec_frame].place[0] + P : previous_slot + 1;
+              count_chained++;
+            end
+          end else if (dec_open) begin
+            dec_step++;
+            check_step <= 1'b1;
+            expected_nominal <= dec_first + longint'(dec_step);
+            count_steps++;
+          end
+          if (dec_open && dec_known && dec_step < frames[dec_frame].marker.size()) begin
+            check_marker <= 1'b1;
+            got_marker <= m_dec_tuser[0];
+            expected_marker <= frames[dec_frame].marker[dec_step];
+            count_markers += int'(m_dec_tuser[0]);
+          end
+          dec_last = nominal;
+          dec_have_last = 1'b1;
+          if (m_dec_tlast) begin
+            prev_complete = dec_open && dec_known &&
+                dec_step + 1 == int'(frames[dec_frame].desc.length);
+            if (dec_known) begin
+              prev_desc = frames[dec_frame].desc;
+              prev_tail = 0;
+              if (prev_desc.term && frames[dec_frame].place.size() > int'(prev_desc.length))
+                prev_tail = frames[dec_frame].place.size() - int'(prev_desc.length);
+              if (prev_tail > prev_desc.tail) prev_tail = prev_desc.tail;
+            end
+            prev_last = nominal;
+            dec_open  = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // verilator lint_on BLKSEQ
+
+  // PROPERTIES
+  a_dec_step_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_step |-> got_nominal == expected_nominal);
+  a_dec_fresh_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_anchor |-> got_nominal == expected_nominal);
+  a_dec_chain_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_chain |-> got_nominal == expected_nominal);
+  a_dec_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) check_order |-> got_nominal >= order_floor);
+  a_dec_marker_step :
+  assert property (@(posedge clk) disable iff (!rst_n) check_marker |-> got_marker == expected_marker);
+
+  final begin
+    $display(
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after the frame before, %0d further steps checked one slot apart, %0d markers on their steps, %0d err or saturated beats not checked",
+        count_frames, count_anchored_frames, count_chained, count_steps, count_markers,
+        count_unchecked);
+  end
+
+endmodule
+
+bind pfc_top pfc_tb_latency #(
+    .CFG(CFG)
+) latency (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .rx_llr_tvalid (rx_llr_tvalid),
+    .rx_llr_tuser  (rx_llr_tuser),
+    .m_dec_tuser   (m_dec_tuser),
+    .m_dec_tlast   (m_dec_tlast),
+    .m_dec_tvalid  (m_dec_tvalid),
+    .m_dec_tready  (m_dec_tready)
+);
