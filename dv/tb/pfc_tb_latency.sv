@@ -366,15 +366,50 @@ module pfc_tb_latency #(
 
   // PROPERTIES
   a_dec_step_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) check_step |-> got_nominal == expected_nominal);
+  assert property (@(posedge clk) disable iff (!rst_n) check_step |-> got_nominal == expected_nominal)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d has nominal slot %0d, expected %0d",
+        cycle - 1,
+        got_nominal,
+        expected_nominal
+    );
   a_dec_fresh_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) check_anchor |-> got_nominal == expected_nominal);
+  assert property (@(posedge clk) disable iff (!rst_n) check_anchor |-> got_nominal == expected_nominal)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d has nominal slot %0d, expected %0d",
+        cycle - 1,
+        got_nominal,
+        expected_nominal
+    );
   a_dec_chain_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) check_chain |-> got_nominal == expected_nominal);
+  assert property (@(posedge clk) disable iff (!rst_n) check_chain |-> got_nominal == expected_nominal)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d has nominal slot %0d, expected %0d",
+        cycle - 1,
+        got_nominal,
+        expected_nominal
+    );
   a_dec_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n) check_order |-> got_nominal >= order_floor);
+  assert property (@(posedge clk) disable iff (!rst_n) check_order |-> got_nominal >= order_floor)
+  else
+    $error(
+        "pfc_tb_latency: frame start of cycle %0d has nominal slot %0d, below %0d",
+        cycle - 1,
+        got_nominal,
+        order_floor
+    );
   a_dec_marker_step :
-  assert property (@(posedge clk) disable iff (!rst_n) check_marker |-> got_marker == expected_marker);
+  assert property (@(posedge clk) disable iff (!rst_n) check_marker |-> got_marker == expected_marker)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d has marker %0b, its step %0b",
+        cycle - 1,
+        got_marker,
+        expected_marker
+    );
 
   final begin
     $display(
