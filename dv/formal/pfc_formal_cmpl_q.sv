@@ -70,6 +70,7 @@ module pfc_formal_cmpl_q #(
 
   localparam int unsigned FLAGS_W = 9;  // status bits 3 to 11
   localparam int unsigned OWED_W = 4;
+  localparam int unsigned READY_W = $clog2(READY_BOUND + 2);
 
   logic [7:0] free;
   cmpl_t head;
@@ -192,10 +193,10 @@ module pfc_formal_cmpl_q #(
   assign assume_pop = !pop || head_ready;
 
   // RECORD COUNTS
-  logic [OWED_W-1:0] owed;  // completions made and not yet pulsed
-  logic [OWED_W-1:0] made_count;
-  logic [OWED_W-1:0] owed_cycles;
-  logic [$clog2(READY_BOUND+2)-1:0] ready_cycles;
+  logic [ OWED_W-1:0] owed;  // completions made and not yet pulsed
+  logic [ OWED_W-1:0] made_count;
+  logic [ OWED_W-1:0] owed_cycles;
+  logic [READY_W-1:0] ready_cycles;
 
   always_comb begin
     made_count = '0;
@@ -212,7 +213,7 @@ module pfc_formal_cmpl_q #(
       if (owed != 0 && !completed && owed_cycles <= OWED_W'(PULSE_BOUND))
         owed_cycles <= owed_cycles + 1'b1;
       else owed_cycles <= '0;
-      if (used != 0 && !pending[oldest] && !head_ready && ready_cycles <= READY_BOUND)
+      if (used != 0 && !pending[oldest] && !head_ready && ready_cycles <= READY_W'(READY_BOUND))
         ready_cycles <= ready_cycles + 1'b1;
       else ready_cycles <= '0;
     end
@@ -237,7 +238,7 @@ module pfc_formal_cmpl_q #(
   assign check_free = free == 8'(DEPTH - used) && full == (used == COUNT_W'(DEPTH));
   assign check_reserve_free = !reserve_valid || !in_use[reserve_record];
   assign check_ready_order = !head_ready || (used != 0 && !pending[oldest]);
-  assign check_ready_bound = ready_cycles <= READY_BOUND;
+  assign check_ready_bound = ready_cycles <= READY_W'(READY_BOUND);
   assign check_slot_busy = slot_busy == busy_expected;
   assign check_pulse_count = OWED_W'(completed) <= owed + made_count;
   assign check_pulse_bound = owed_cycles <= OWED_W'(PULSE_BOUND);
@@ -406,7 +407,7 @@ module pfc_formal_cmpl_q #(
   a_ready_order :
   assert property (@(posedge clk) disable iff (!rst_n) head_ready |-> used != 0 && !pending[oldest]);
   a_ready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= READY_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= READY_W'(READY_BOUND));
   a_slot_busy :
   assert property (@(posedge clk) disable iff (!rst_n) slot_busy == busy_expected);
   a_pulse_count :

@@ -52,7 +52,7 @@ module pfc_formal_desc_q #(
   import pfc_pkg::*;
 
   localparam int unsigned LEVEL_W = 8;
-  localparam int unsigned WAIT_W = $clog2(VIEW_BOUND + 2);
+  localparam int unsigned VIEW_WAIT_W = $clog2(VIEW_BOUND + 2);
 
   logic [LEVEL_W-1:0] level;
   desc_t head_desc;
@@ -113,8 +113,8 @@ module pfc_formal_desc_q #(
   assign assume_period = !push_valid || (push_period_len >= T_W'(2) && push_period_len <= T_W'(CFG.t_max));
 
   // OCCUPANCY
-  logic [WAIT_W-1:0] head_wait_cycles;
-  logic [WAIT_W-1:0] next_wait_cycles;
+  logic [VIEW_WAIT_W-1:0] head_wait_cycles;
+  logic [VIEW_WAIT_W-1:0] next_wait_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,10 +130,10 @@ module pfc_formal_desc_q #(
     end else begin
       queued <= queued + COUNT_W'(push_valid) - COUNT_W'(pop);
       unstarted <= unstarted + COUNT_W'(pop) - COUNT_W'(start);
-      if (queued != 0 && !head_valid && head_wait_cycles <= WAIT_W'(VIEW_BOUND))
+      if (queued != 0 && !head_valid && head_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND))
         head_wait_cycles <= head_wait_cycles + 1'b1;
       else head_wait_cycles <= '0;
-      if (queued >= 2 && !next_valid && !pop && next_wait_cycles <= WAIT_W'(VIEW_BOUND))
+      if (queued >= 2 && !next_valid && !pop && next_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND))
         next_wait_cycles <= next_wait_cycles + 1'b1;
       else next_wait_cycles <= '0;
     end
@@ -150,8 +150,8 @@ module pfc_formal_desc_q #(
   assign check_full = full == (level >= LEVEL_W'(DEPTH)) && level <= LEVEL_W'(DEPTH);
   assign check_head_present = !head_valid || queued != 0;
   assign check_next_present = !next_valid || (queued >= 2 && head_valid);
-  assign check_head_bound = head_wait_cycles <= WAIT_W'(VIEW_BOUND);
-  assign check_next_bound = next_wait_cycles <= WAIT_W'(VIEW_BOUND);
+  assign check_head_bound = head_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND);
+  assign check_next_bound = next_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND);
 
   // The unbounded proof compares a few bits of the length and the tag with
   // one tracked entry, because the fields only pass through the queue and
@@ -290,9 +290,9 @@ module pfc_formal_desc_q #(
   a_next_present :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> head_valid && queued >= 2);
   a_head_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait_cycles <= WAIT_W'(VIEW_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND));
   a_next_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) next_wait_cycles <= WAIT_W'(VIEW_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) next_wait_cycles <= VIEW_WAIT_W'(VIEW_BOUND));
   for (genvar track = 0; track < TRACKS; track++) begin : g_check
     a_head_entry :
     assert property (@(posedge clk) disable iff (!rst_n) g_track[track].at_head |-> masked(

@@ -29,7 +29,7 @@ module pfc_tb_latency #(
   import pfc_pkg::*;
 
   localparam longint P = 1;  // packing allowance
-  localparam longint LAT_DEC_PORT = longint'(D_RX + dec_latency(CFG) + D_OUT);
+  localparam longint LAT_DEC_PORT = longint'(D_RX) + longint'(dec_latency(CFG)) + longint'(D_OUT);
   localparam longint WAIT_SATURATED = (1 << WAIT_W) - 1;
   // A step waits for its slot at most as long as the LLR buffer can hold the
   // steps ahead of it, two per beat, plus a slot per frame start. After this
@@ -65,7 +65,9 @@ module pfc_tb_latency #(
     bit marker[$];  // marker of every started step
   } llr_frame_t;
 
-  longint cycle = 0;
+  longint cycle;
+
+  initial cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 

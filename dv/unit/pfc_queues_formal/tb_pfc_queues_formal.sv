@@ -53,13 +53,17 @@ module tb_pfc_queues_formal;
   int unsigned entries_checked;
 
   always @(posedge clk) begin
-    if (rst_n && desc_pop && !desc_clear && u_desc.g_track[0].at_head) entries_checked++;
+    if (rst_n && desc_pop && !desc_clear && u_desc.g_track[0].at_head)
+      entries_checked <= entries_checked + 1;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-    end else if (u_desc.head_wait_cycles > head_wait_max) head_wait_max = u_desc.head_wait_cycles;
-    if (rst_n && u_desc.next_wait_cycles > next_wait_max) next_wait_max = u_desc.next_wait_cycles;
+    if (rst_n) begin
+      if (32'(u_desc.head_wait_cycles) > head_wait_max)
+        head_wait_max <= 32'(u_desc.head_wait_cycles);
+      if (32'(u_desc.next_wait_cycles) > next_wait_max)
+        next_wait_max <= 32'(u_desc.next_wait_cycles);
+    end
   end
 
   pfc_formal_desc_q #(
@@ -153,9 +157,9 @@ module tb_pfc_queues_formal;
       for (int track = 0; track < 2; track++) begin
         if (rst_n && head_ready[path] && cmpl_pop[path] &&
             (track == 0 ? u_cmpl.g_track[0].at_head : u_cmpl.g_track[1].at_head)) begin
-          records_checked[path]++;
+          records_checked[path] <= records_checked[path] + 1;
           if (track == 0 ? u_cmpl.g_track[0].aborted : u_cmpl.g_track[1].aborted)
-            aborted_checked[path]++;
+            aborted_checked[path] <= aborted_checked[path] + 1;
         end
       end
     end
