@@ -18,9 +18,16 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Unit and top-level tests are built with line and branch coverage, and every
+# run leaves its coverage.dat for make coverage-report. COVERAGE=0 builds them
+# plain, which is quicker for a single unit.
+COVERAGE ?= 1
+TEST_FLAGS := $(SIM_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line dv/coverage/testbench.vlt)
+COVER_FILE = +verilator+coverage+file+coverage.dat
+
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests sweep regress formal formal-deep synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-deep synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -63,10 +70,11 @@ unit:
 
 $(BUILD)/unit/%/pass: FORCE
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
+	@rm -f $(BUILD)/unit/$*/coverage.dat
+	@$(VERILATOR) $(TEST_FLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
 	  $$(cat dv/unit/$*/rtl.f dv/unit/$*/files.f 2>/dev/null | grep -vx dv/unit/$*/tb_$*.sv) dv/unit/$*/tb_$*.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL build tb_$*"; tail -20 $(BUILD)/unit/$*/build.log; exit 1; }
-	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) > run.log 2>&1; rc=$$?; \
+	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) $(COVER_FILE) > run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" run.log; then echo "PASS tb_$*"; touch pass; \
 	  else echo "FAIL tb_$* (exit $$rc)"; tail -20 run.log; exit 1; fi
 
@@ -80,8 +88,8 @@ $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	  known=$$({ grep "^unit:$*:" dv/tests/known_issues.txt || true; } | cut -d: -f3 | cut -d' ' -f1 | tr '\n' ' '); \
 	  fail=0; for seed in $$(seq 2 $$count); do \
 	    case " $$known " in *" $$seed "*) continue;; esac; \
-	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; \
-	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \
+	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; rm -f $$dir/coverage.dat; \
+	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed $(COVER_FILE) > run.log 2>&1) \
 	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); fi; \
 	  done; \
 	  if [ $$fail -eq 0 ]; then echo "PASS tb_$* seeds 2 to $$count"; touch $@; else exit 1; fi
@@ -122,13 +130,19 @@ py-tests:
 	@$(PYTHON) dv/model/accuracy.py --quick
 	@$(PYTHON) dv/tests/test_bist_model.py
 	@$(MAKE) --no-print-directory unit UNIT=pfc_gng
-	@$(PYTHON) dv/tests/test_gng.py --sim $(BUILD)/unit/pfc_gng/obj/sim --work $(BUILD)/gng
+	@rm -rf $(BUILD)/gng/coverage && mkdir -p $(BUILD)/gng/coverage
+	@PFC_SIM=$(abspath $(BUILD)/unit/pfc_gng/obj/sim) PFC_COVER_DIR=$(abspath $(BUILD)/gng/coverage) \
+	  $(PYTHON) dv/tests/test_gng.py --sim dv/coverage/sim_cover.sh --work $(BUILD)/gng
 
 # TOP-LEVEL TESTS
+# TOP_BUILDS limits the run to some builds, e.g. TOP_BUILDS="4,2,32,16 1,1,16,8".
 TOP_NEEDS ?= enc,dec,bist
+TOP_BUILDS ?=
 top-tests:
-	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) \
-	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
+	@rm -f $(BUILD)/top/results.tsv
+	@$(PYTHON) dv/scripts/run_top.py --build $(BUILD)/top --needs $(TOP_NEEDS) --seed $(SEED) --jobs $(JOBS) \
+	  $(if $(strip $(TOP_BUILDS)),--builds $(TOP_BUILDS)) --results $(BUILD)/top/results.tsv \
+	  --verilator-flags "$(TEST_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 test: unit-tests known-units py-tests top-tests
 
@@ -174,18 +188,17 @@ gate-reset:
 
 # MUTANTS
 mutants:
-	@$(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
+	@COVERAGE=0 $(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
-# COVERAGE (outside CI)
-# Line and branch coverage of rtl/ over the unit tests and the top-level tests
-# of the listed builds, with dv/coverage/exclusions.txt applied. COVER_ARGS
-# takes further options of dv/coverage/run.py, e.g. --top-only --add.
-COVER_BUILDS ?= 32,12,128,64 4,2,32,16 1,1,16,8 4,3,64,32
-.PHONY: coverage
-coverage:
-	@$(PYTHON) dv/coverage/run.py --work $(BUILD)/coverage --builds "$(COVER_BUILDS)" --needs $(TOP_NEEDS) \
-	  --unit-seeds "$(UNIT_SEEDS)" --seed $(SEED) --jobs $(JOBS) \
-	  --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2" $(COVER_ARGS)
+# COVERAGE
+# Line and branch coverage of rtl/ from the runs of the last make test, with
+# dv/coverage/exclusions.txt applied, and the cover points of the test plan.
+coverage-report:
+	@$(PYTHON) dv/coverage/run.py --build $(BUILD) --unit-seeds "$(UNIT_SEEDS)"
+
+# The tests and the report in one call, as CI runs them
+coverage: test
+	@$(MAKE) --no-print-directory coverage-report
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cover points of the test plan, found by replaying the traces of passing scenario runs in the reference model."""
+"""Cover points of the test plan: replayed from the traces of passing scenarios, or reported by passing SV tests."""
 import argparse
 import importlib.util
 import sys
@@ -14,6 +14,7 @@ import pfc_model as pm  # noqa: E402
 RATES = ("1/2", "2/3", "3/4", "4/5")
 LENGTH_LIMIT = (1 << 24) - 1
 STALL_CLASSES = ((1, 1, "1"), (2, 9, "2 to 9"), (10, 99, "10 to 99"), (100, None, "100 or more"))
+BIST_CONFIG = ("BIST_CTRL", "BIST_PRBS_SEED", "BIST_MARKER", "BIST_GNG_SEED", "BIST_LB_K", "BIST_LB_KSIGMA")
 EVENTS = {
     "lost decoder descriptor (DEC_LOST)": pm.CNT_DEC_LOST,
     "short decoder frame (DEC_SHORT)": pm.CNT_DEC_SHORT,
@@ -35,8 +36,9 @@ def cover_point_names():
               "puncture period that does not divide the frame length",
               "code switch between frames", "code switch whose first step carries a marker"]
     names += list(EVENTS)
-    names += ["descriptor refused with the queue full",
-              "encoder soft reset in mid-frame", "decoder soft reset in mid-frame", "hard reset under traffic"]
+    names += ["descriptor refused with the queue full"]
+    names += [f"{register} write refused outside soft reset" for register in BIST_CONFIG]
+    names += ["encoder soft reset in mid-frame", "decoder soft reset in mid-frame", "hard reset under traffic"]
     names += [f"sink stall of {label} cycles" for _, _, label in STALL_CLASSES]
     names += ["modem backpressure on coded out"]
     return names
@@ -186,9 +188,20 @@ def main():
     for line in listing.read_text().splitlines():
         name, verdict, data, _ = line.split("\t")
         name = name.split(":", 1)[1]
-        if verdict != "PASS" or name.startswith("sv_"):
+        if verdict != "PASS":
             continue
         run = Path(data).parent
+        if name.startswith("sv_"):
+            # an SV test prints COVER and the point's name once it has checked the case
+            for text in (run / "run.log").read_text().splitlines():
+                if text.startswith("COVER "):
+                    point = text.removeprefix("COVER ").strip()
+                    if point not in names:
+                        failed.append(f"{name}: unknown cover point {point!r}")
+                        continue
+                    totals[point] += 1
+                    where[point].append(name)
+            continue
         case = ROOT / "dv/tests/cases" / name
         cfg = pm.Config.parse(run.parent.name.removeprefix("cfg_").replace("_", ","))
         try:
@@ -206,9 +219,9 @@ def main():
         rows.append(f"{point:58} {count:8}  {'hit' if count else 'NOT HIT':7} {' '.join(where[point][:3])}")
     missed = [p for p in names if not totals[p]]
     rows.append("")
-    rows.append(f"scenario runs replayed: {len(replayed)}, replays failed: {len(failed)}, "
+    rows.append(f"scenario runs replayed: {len(replayed)}, failures: {len(failed)}, "
                 f"cover points hit: {len(names) - len(missed)} of {len(names)}")
-    rows += [f"replay failed: {line}" for line in failed]
+    rows += [f"failed: {line}" for line in failed]
     text = "\n".join(rows) + "\n"
     (work / "cover_points.txt").write_text(text)
     print(text, end="")

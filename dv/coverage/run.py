@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the unit and top-level tests of make test."""
+"""Line and branch coverage of rtl/ from the runs that make test left in the build folder."""
 import argparse
 import fnmatch
 import os
@@ -7,10 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
-import time
-import zlib
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -31,169 +28,83 @@ def known_names():
     return {row[0] for row in read_list(path)} if path.exists() else set()
 
 
-# UNIT TESTBENCHES
+# RUNS OF MAKE TEST
 
-def unit_sources(unit):
-    folder = ROOT / "dv/unit" / unit
-    bench = f"dv/unit/{unit}/tb_{unit}.sv"
-    files = []
-    for name in ("rtl.f", "files.f"):
-        if (folder / name).exists():
-            files += (folder / name).read_text().split()
-    return [f for f in files if f != bench] + [bench]
-
-
-def build_unit(unit, work, flags):
-    out = work / "unit" / unit
-    shutil.rmtree(out, ignore_errors=True)
-    out.mkdir(parents=True)
-    cmd = ["verilator", *flags, "-Mdir", str(out / "obj"), "--top-module", f"tb_{unit}", "-o", "sim",
-           *unit_sources(unit)]
-    start = time.time()
-    with open(out / "build.log", "w") as log:
-        ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
-    return ok, time.time() - start
+def unit_runs(build, unit_seeds, known):
+    """Each unit bench on seed 1, and the units of UNIT_SEEDS on their further seeds."""
+    seeds = {entry.split(":")[0]: int(entry.split(":")[1]) for entry in unit_seeds.split()}
+    runs = []
+    for unit in sorted({p.parent.name for p in ROOT.glob("dv/unit/*/tb_*.sv")}):
+        folder = build / "unit" / unit
+        runs.append((f"unit:{unit}", "PASS" if (folder / "pass").exists() else "FAIL", folder / "coverage.dat"))
+        for seed in range(2, seeds.get(unit, 1) + 1):
+            name = f"unit:{unit}:{seed}"
+            log = folder / f"seed{seed}" / "run.log"
+            passed = log.exists() and re.search(rf"^PASS tb_{unit}\b", log.read_text(), re.M)
+            verdict = "KNOWN" if name in known else "PASS" if passed else "FAIL"
+            runs.append((name, verdict, folder / f"seed{seed}" / "coverage.dat"))
+    datas = sorted((build / "gng" / "coverage").glob("coverage_*.dat"))
+    runs += [(f"py:test_gng:{data.stem}", "PASS", data) for data in datas] or [("py:test_gng", "PASS", None)]
+    return runs
 
 
-def run_unit(unit, work, run_flags, seed, first_seed):
-    out = work / "unit" / unit / f"seed{seed}"
-    out.mkdir(parents=True, exist_ok=True)
-    args = [str(work / "unit" / unit / "obj" / "sim"), *run_flags,
-            f"+verilator+seed+{first_seed}" if seed == 1 else f"+verilator+seed+{seed}",
-            f"+verilator+coverage+file+{out / 'coverage.dat'}"]
-    if seed != 1:
-        args.append(f"+SEED={seed}")
-    start = time.time()
-    try:
-        with open(out / "run.log", "w") as log:
-            rc = subprocess.run(args, cwd=out, stdout=log, stderr=subprocess.STDOUT, timeout=3600).returncode
-    except subprocess.TimeoutExpired:
-        return False, 3600.0
-    passed = rc == 0 and re.search(rf"^PASS tb_{unit}\b", (out / "run.log").read_text(), re.M) is not None
-    return passed, time.time() - start
-
-
-def run_gng_script(work, timeout=1800):
-    """test_gng.py runs the noise generator bench many times, so each run gets its own coverage file."""
-    out = work / "unit" / "pfc_gng" / "script"
-    shutil.rmtree(out, ignore_errors=True)
-    (out / "data").mkdir(parents=True)
-    wrapper = out / "sim"
-    wrapper.write_text("#!/bin/sh\n"
-                       f'exec "{work / "unit/pfc_gng/obj/sim"}" "$@" '
-                       f'"+verilator+coverage+file+{out / "data"}/coverage_$$.dat"\n')
-    wrapper.chmod(0o755)
-    start = time.time()
-    try:
-        with open(out / "run.log", "w") as log:
-            rc = subprocess.run([sys.executable, "dv/tests/test_gng.py", "--sim", str(wrapper), "--work",
-                                 str(out / "work")], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return False, time.time() - start, []
-    return rc == 0, time.time() - start, sorted((out / "data").glob("coverage_*.dat"))
-
-
-def unit_part(args, work, flags, results):
-    units = sorted({p.parent.name for p in ROOT.glob("dv/unit/*/tb_*.sv")
-                    if not args.units or p.parent.name in args.units.split()})
-    seeds = {entry.split(":")[0]: int(entry.split(":")[1]) for entry in args.unit_seeds.split()}
-    known = known_names()
-    for unit in units:
-        ok, build_seconds = build_unit(unit, work, flags)
-        results["build_seconds"] += build_seconds
-        if not ok:
-            print(f"FAIL build tb_{unit}", flush=True)
-            results["runs"].append((f"unit:{unit}", "FAIL", None, 0.0))
-            continue
-        runs = [1] + [s for s in range(2, seeds.get(unit, 1) + 1) if f"unit:{unit}:{s}" not in known]
-        with ThreadPoolExecutor(args.jobs) as pool:
-            outcomes = list(pool.map(lambda s: (s, *run_unit(unit, work, args.run_flags.split(), s, args.seed)),
-                                     runs))
-        for seed, passed, seconds in outcomes:
-            name = f"unit:{unit}" + ("" if seed == 1 else f":{seed}")
-            results["runs"].append((name, "PASS" if passed else "FAIL",
-                                    work / "unit" / unit / f"seed{seed}" / "coverage.dat", seconds))
-        failed = [s for s, p, _ in outcomes if not p]
-        print(f"{'PASS' if not failed else 'FAIL'} tb_{unit} ({len(runs)} run(s), build {build_seconds:.0f} s"
-              + (f", failed seeds {failed}" if failed else "") + ")", flush=True)
-    if "pfc_gng" in units:
-        passed, seconds, files = run_gng_script(work)
-        print(f"{'PASS' if passed else 'FAIL'} test_gng.py ({len(files)} runs, {seconds:.0f} s)", flush=True)
-        verdict = "PASS" if passed else "FAIL"
-        results["runs"] += [("py:test_gng", verdict, f, seconds / max(1, len(files))) for f in files] or \
-            [("py:test_gng", "FAIL", None, seconds)]
-
-
-# TOP-LEVEL TESTS
-
-def top_part(args, work, flags, results):
-    builds = set(args.builds.split())
-    needs = set(args.needs.split(","))
-    tests = [f"sv_{r[0]}" for r in read_list(ROOT / "dv/tests/top_tests.txt") if r[1] in builds]
-    tests += [r[0] for r in read_list(ROOT / "dv/tests/scenarios.txt") if r[1] in builds and r[3] in needs]
-    top = work / "top"
-    for name in tests:
-        for old in top.glob(f"cfg_*/{name}/coverage.dat"):
-            old.unlink()
-    cmd = [sys.executable, "dv/scripts/run_top.py", "--build", str(top.relative_to(ROOT)),
-           "--needs", args.needs, "--seed", args.seed, "--jobs", str(args.jobs), "--build-parallel", "1",
-           "--verilator-flags", " ".join(flags), "--run-flags", args.run_flags,
-           *(["--reuse"] if args.reuse else []), "--only", *tests]
-    listing = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    (work / "top.log").write_text(listing.stdout + listing.stderr)
-    status = {}
-    for line in listing.stdout.splitlines():
-        match = re.match(r"(PASS|KNOWN|FAIL) (\S+?):?(?: \((\d+) s\))?(?:\s|$)", line)
-        if match:
-            status[match.group(2)] = (match.group(1), float(match.group(3) or 0))
-        match = re.match(r"built (\S+) in (\d+) s", line)
-        if match:
-            results["build_seconds"] += float(match.group(2))
-    for name in tests:
-        verdict, seconds = status.get(name, ("FAIL", 0.0))
-        folder = next(top.glob(f"cfg_*/{name}"), None)
-        data = folder / "coverage.dat" if folder else None
-        results["runs"].append((f"top:{name}", verdict, data, seconds))
-        print(f"{verdict} {name} ({seconds:.0f} s)", flush=True)
+def top_runs(build):
+    """Top-level SV tests and scenarios as make top-tests listed them."""
+    listing = build / "top" / "results.tsv"
+    if not listing.exists():
+        return [("top", "FAIL", None)], []
+    runs, builds = [], []
+    for number, line in enumerate(listing.read_text().splitlines(), 1):
+        fields = line.split("\t")
+        if len(fields) != 5 or fields[2] not in ("PASS", "FAIL", "KNOWN"):
+            sys.exit(f"coverage: cannot parse {listing} line {number}")
+        name, cfg, verdict, folder, _ = fields
+        runs.append((f"top:{name}", verdict, Path(folder) / "coverage.dat"))
+        builds.append(cfg)
+    return runs, list(dict.fromkeys(builds))
 
 
 # EXCLUSIONS
+
+RULE = re.compile(r'^(\S+)\s+(ASSERTIONS|(?:function|class):\w+|"[^"]+"(?:\+\d+)?)\s+(\S.*)$')
+
 
 def read_exclusions(path):
     rules = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        parts = line.split(None, 2)
-        if len(parts) < 3:
-            sys.exit(f"coverage: {path.name} line {number} has no reason")
-        rules.append((parts[0], parts[1], parts[2].strip()))
+        match = RULE.match(line.strip())
+        if not match:
+            sys.exit(f"coverage: cannot parse {path.name} line {number} (file, selector and reason)")
+        rules.append(match.groups())
     return rules
 
 
 def excluded_lines(path, where):
-    """Line numbers of one file that a selector names: ASSERTIONS, function:NAME, class:NAME or
-    lines:FIRST-LAST:CRC, where CRC is the CRC-32 of the stripped lines joined by newlines."""
+    """Line numbers of one file that a selector names: ASSERTIONS, function:NAME, class:NAME, or
+    "TEXT"+N, every line whose text is TEXT (spaces squeezed) with the N lines after it."""
     lines = path.read_text().splitlines()
     if where == "ASSERTIONS":
         start = next((i for i, line in enumerate(lines, 1) if line.strip() == "// ASSERTIONS"), None)
         return set(range(start, len(lines) + 1)) if start else set()
+    if where.startswith('"'):
+        text, _, after = where[1:].partition('"')
+        count = int(after[1:]) if after else 0
+        squeeze = " ".join(text.split())
+        chosen = set()
+        for number, line in enumerate(lines, 1):
+            if " ".join(line.split()) == squeeze:
+                chosen |= set(range(number, number + count + 1))
+        return chosen
     kind, _, name = where.partition(":")
-    if kind == "lines":
-        span, _, checksum = name.partition(":")
-        first, _, last = span.partition("-")
-        chosen = range(int(first), int(last or first) + 1)
-        text = "\n".join(lines[i - 1].strip() for i in chosen if i <= len(lines))
-        if f"{zlib.crc32(text.encode()):08x}" != checksum:
-            sys.exit(f"coverage: {path.relative_to(ROOT)} {where} no longer matches its text, review the exclusion")
-        return set(chosen)
-    if kind not in ("function", "class"):
-        sys.exit(f"coverage: unknown exclusion selector {where}")
     opening = re.compile(rf"^\s*(virtual\s+)?{kind}\b.*\b{re.escape(name)}\b")
     for first, line in enumerate(lines, 1):
         if opening.match(line):
-            last = next(i for i, text in enumerate(lines[first:], first + 1) if text.strip().startswith(f"end{kind}"))
+            last = next((i for i, text in enumerate(lines[first:], first + 1)
+                         if text.strip().startswith(f"end{kind}")), None)
+            if last is None:
+                sys.exit(f"coverage: {path.relative_to(ROOT)} {where} has no end{kind}")
             return set(range(first, last + 1))
     return set()
 
@@ -202,7 +113,7 @@ def exclusion_map(rules, files):
     """Excluded lines per file, and the rules that matched nothing."""
     lines = defaultdict(set)
     unused = []
-    for pattern, where, reason in rules:
+    for pattern, where, _ in rules:
         found = False
         for name in files:
             if fnmatch.fnmatch(name, pattern):
@@ -217,76 +128,87 @@ def exclusion_map(rules, files):
 # REPORT
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+HEADER = "# SystemC::Coverage-3"
+KINDS = ("line", "branch")
 PROCEDURAL = re.compile(r"^\s*(always\w*|initial|function|task)\b", re.M)
 
 
-def parse_points(path):
-    """Coverage points of the RTL with instances merged: (file, line, column, type, kind) to count."""
-    points = defaultdict(int)
-    for line in path.read_text().splitlines():
-        match = POINT.match(line)
-        if not match:
-            continue
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-        key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
-        points[key] += int(match.group(2))
-    return points
+def point_fields(text, where):
+    """Fields of one coverage line. Anything that is not a coverage line stops the report."""
+    match = POINT.match(text)
+    if not match:
+        sys.exit(f"coverage: cannot parse {where}: {text[:80]!r}")
+    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+    if not {"f", "l", "t"} <= fields.keys() or not fields["l"].isdigit():
+        sys.exit(f"coverage: coverage point without file, line or type at {where}")
+    return fields, int(match.group(2))
 
 
-def save_runs(path, runs):
-    path.write_text("".join(f"{name}\t{verdict}\t{data or '-'}\t{seconds:.1f}\n"
-                            for name, verdict, data, seconds in runs))
+def check_data(path):
+    """A coverage file must start with the Verilator header and hold only coverage lines."""
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != HEADER:
+        sys.exit(f"coverage: {path} is empty or has no coverage header")
+    for number, line in enumerate(lines[1:], 2):
+        point_fields(line, f"{path} line {number}")
 
 
-def load_runs(work, pattern="runs_*.tsv"):
-    runs = []
-    for path in sorted(work.glob(pattern)):
-        for line in path.read_text().splitlines():
-            name, verdict, data, seconds = line.split("\t")
-            runs.append((name, verdict, None if data == "-" else Path(data), float(seconds)))
-    return runs
+def report(args, build, work):
+    known = known_names()
+    runs = unit_runs(build, args.unit_seeds, known)
+    more, builds = top_runs(build)
+    runs += more
+    with open(work / "runs_top.tsv", "w") as listing:
+        for name, verdict, data in runs:
+            if name.startswith("top:"):
+                listing.write(f"{name}\t{verdict}\t{data}\t0\n")
 
-
-def report(args, work):
-    runs = load_runs(work)
-    passing = [r for r in runs if r[1] == "PASS"]
-    datas = [str(d) for _, _, d, _ in passing if d is not None and d.exists()]
-    missing = [name for name, _, d, _ in passing if d is None or not d.exists()]
-    failed = [name for name, verdict, _, _ in runs if verdict == "FAIL"]
-    known = [name for name, verdict, _, _ in runs if verdict == "KNOWN"]
-    builds = (work / "builds.txt").read_text().strip() if (work / "builds.txt").exists() else "none"
-    merged = work / "merged.dat"
+    passing = [(name, data) for name, verdict, data in runs if verdict == "PASS"]
+    datas = [data for _, data in passing if data is not None and data.exists()]
+    missing = [name for name, data in passing if data is None or not data.exists()]
+    failed = [name for name, verdict, _ in runs if verdict == "FAIL"]
+    known_runs = [name for name, verdict, _ in runs if verdict == "KNOWN"]
     if not datas:
-        print("coverage: no coverage data from a passing run")
+        print("coverage: FAIL, no coverage data from a passing run")
         return False
-    subprocess.run(["verilator_coverage", "--write", str(merged), *datas], cwd=ROOT, check=True,
+    for data in datas:
+        check_data(data)
+    merged = work / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, datas)], cwd=ROOT, check=True,
                    stdout=subprocess.DEVNULL)
+    check_data(merged)
 
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv"))
     rules = read_exclusions(ROOT / "dv/coverage/exclusions.txt")
     excluded, unused = exclusion_map(rules, rtl)
 
     kept = work / "filtered.dat"
+    points = defaultdict(int)
     dropped = set()
     with open(merged) as source, open(kept, "w") as sink:
-        for line in source:
-            match = POINT.match(line.rstrip("\n"))
-            if match:
-                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-                if fields.get("f") not in rtl or int(fields["l"]) in excluded[fields["f"]]:
-                    if fields.get("f") in rtl:
-                        dropped.add((fields["f"], fields["l"], fields.get("n"), fields["t"], fields.get("o")))
-                    continue
+        for number, line in enumerate(source, 1):
+            if number == 1:
+                sink.write(line)
+                continue
+            fields, count = point_fields(line.rstrip("\n"), f"{merged} line {number}")
+            name, row = fields["f"], int(fields["l"])
+            if name not in rtl:
+                continue
+            key = (name, row, int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+            if row in excluded[name]:
+                dropped.add(key)
+                continue
+            if fields["t"] not in KINDS:
+                sys.exit(f"coverage: unexpected point type {fields['t']!r} at {merged} line {number}")
+            points[key] += count
             sink.write(line)
 
     annotate = work / "annotate"
     shutil.rmtree(annotate, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1", "--annotate-points",
-                    str(kept)],
-                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1",
+                    "--annotate-points", str(kept)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
-    points = parse_points(kept)
-    table = {name: {"line": [0, 0], "branch": [0, 0]} for name in rtl}
+    table = {name: {kind: [0, 0] for kind in KINDS} for name in rtl}
     for (name, _, _, kind, _), count in points.items():
         table[name][kind][1] += 1
         table[name][kind][0] += count > 0
@@ -295,10 +217,10 @@ def report(args, work):
         return 100.0 * hit / total if total else 100.0
 
     rows = ["file                         blocks hit/total      branches hit/total    below 90%"]
-    totals = {"line": [0, 0], "branch": [0, 0]}
+    totals = {kind: [0, 0] for kind in KINDS}
     for name in rtl:
         line, branch = table[name]["line"], table[name]["branch"]
-        for kind in totals:
+        for kind in KINDS:
             totals[kind][0] += table[name][kind][0]
             totals[kind][1] += table[name][kind][1]
         if line[1] + branch[1] == 0:
@@ -312,17 +234,18 @@ def report(args, work):
     rows.append(f"{'total':28} {totals['line'][0]:5}/{totals['line'][1]:<5} {line_pct:5.1f}%   "
                 f"{totals['branch'][0]:5}/{totals['branch'][1]:<5} {branch_pct:5.1f}%")
 
+    missed = sorted((name, row, kind) for (name, row, _, kind, _), count in points.items() if not count)
     summary = [
-        f"top-level builds: {builds}",
-        f"runs merged: {len(datas)}, failed runs left out: {len(failed)}, known issues left out: "
-        f"{len(known)}, passing runs without data: {len(missing)}",
+        f"top-level builds: {' '.join(builds) or 'none'}",
+        f"runs merged: {len(datas)}, failed runs: {len(failed)}, known issues left out: {len(known_runs)}, "
+        f"passing runs without data: {len(missing)}",
         f"points excluded by dv/coverage/exclusions.txt: {len(dropped)}",
         *(f"exclusion that matches no line: {rule}" for rule in unused),
-        f"simulation time {sum(r[3] for r in runs):.0f} s over {len(runs)} runs",
-        f"annotated sources: {annotate.relative_to(ROOT)}",
+        f"annotated sources: {annotate}",
+        *(f"missed {kind}: {name}:{row}" for name, row, kind in missed),
     ]
     text = "\n".join(rows + [""] + summary + [f"failed run: {name}" for name in failed]
-                     + [f"known issue: {name}" for name in known]
+                     + [f"known issue: {name}" for name in known_runs]
                      + [f"no data: {name}" for name in missing]) + "\n"
     (work / "report.txt").write_text(text)
     print(text, end="")
@@ -335,53 +258,15 @@ def report(args, work):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", default="build/coverage")
-    parser.add_argument("--verilator-flags", required=True)
-    parser.add_argument("--run-flags", default="+verilator+rand+reset+2")
-    parser.add_argument("--builds", default="32,12,128,64 4,2,32,16 1,1,16,8 4,3,64,32")
-    parser.add_argument("--needs", default="enc,dec,bist")
-    parser.add_argument("--unit-seeds", default="")
-    parser.add_argument("--seed", default="1")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--plain", action="store_true", help="same runs without instrumentation, for timing")
-    parser.add_argument("--units", default="", help="unit testbenches to run, all by default")
-    parser.add_argument("--units-only", action="store_true")
-    parser.add_argument("--top-only", action="store_true")
-    parser.add_argument("--report-only", action="store_true", help="report on the data of the last runs")
-    parser.add_argument("--add", action="store_true", help="keep the earlier runs of tests not run again")
-    parser.add_argument("--reuse", action="store_true", help="run the top-level tests on the existing builds")
+    parser.add_argument("--build", default="build", help="build folder of the last make test")
+    parser.add_argument("--unit-seeds", default="", help="UNIT_SEEDS of the Makefile, e.g. pfc_rmrx:64")
     args = parser.parse_args()
 
-    work = ROOT / args.work
+    build = (ROOT / args.build).resolve()
+    work = build / "coverage"
     work.mkdir(parents=True, exist_ok=True)
-    flags = args.verilator_flags.split() + ([] if args.plain else ["--coverage-line"])
-    start = time.time()
-    if not args.report_only:
-        for part, runner in (("unit", unit_part), ("top", top_part)):
-            if (part == "unit" and args.top_only) or (part == "top" and args.units_only):
-                continue
-            results = {"runs": [], "build_seconds": 0.0}
-            begin = time.time()
-            runner(args, work, flags, results)
-            simulated = sum(run[3] for run in results["runs"])
-            listing = work / f"runs_{part}.tsv"
-            builds = args.builds.split()
-            if args.add and listing.exists():
-                names = {run[0] for run in results["runs"]}
-                results["runs"] = [run for run in load_runs(work, listing.name) if run[0] not in names] \
-                    + results["runs"]
-                if part == "top" and (work / "builds.txt").exists():
-                    builds = (work / "builds.txt").read_text().split() + builds
-            save_runs(listing, results["runs"])
-            if part == "top":
-                (work / "builds.txt").write_text(" ".join(dict.fromkeys(builds)) + "\n")
-            print(f"{part}: build time {results['build_seconds']:.0f} s, simulation time "
-                  f"{simulated:.0f} s, wall time {time.time() - begin:.0f} s", flush=True)
-    if args.plain:
-        return 0 if all(r[1] != "FAIL" for r in load_runs(work)) else 1
-    ok = report(args, work)
-    points = subprocess.run([sys.executable, "dv/coverage/cover_points.py", "--work", args.work], cwd=ROOT)
-    print(f"coverage: wall time {time.time() - start:.0f} s")
+    ok = report(args, build, work)
+    points = subprocess.run([sys.executable, "dv/coverage/cover_points.py", "--work", str(work)], cwd=ROOT)
     return 0 if ok and points.returncode == 0 else 1
 
 

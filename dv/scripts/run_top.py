@@ -58,7 +58,9 @@ def run(test, cfg_dir, seed, run_flags):
     name, cfg, kind, scenario = test
     out = cfg_dir / name
     out.mkdir(parents=True, exist_ok=True)
-    args = [str(cfg_dir / "obj" / "sim"), *run_flags, f"+verilator+seed+{seed}"]
+    (out / "coverage.dat").unlink(missing_ok=True)
+    args = [str(cfg_dir / "obj" / "sim"), *run_flags, f"+verilator+seed+{seed}",
+            "+verilator+coverage+file+coverage.dat"]
     if kind == "sv":
         test_name, *plusargs = scenario.split()
         plusargs = [p.replace("=dv/", f"={ROOT}/dv/") for p in plusargs]
@@ -106,6 +108,8 @@ def main():
     parser.add_argument("--reuse", action="store_true", help="run on existing builds without rebuilding them")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--builds", nargs="*", help="run only the tests of these builds")
+    parser.add_argument("--results", help="file for one line per test: name, build, verdict, run folder")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--run-flags", default="")
     args = parser.parse_args()
@@ -123,6 +127,8 @@ def main():
         needs_of = {r[0]: r[3] for r in scenarios}
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
+    if args.builds:
+        tests = [t for t in tests if t[1] in args.builds]
     configs = sorted({t[1] for t in tests})
     known = {r[0]: " ".join(r[1:]) for r in read_list(ROOT / "dv/tests/known_issues.txt")} \
         if (ROOT / "dv/tests/known_issues.txt").exists() else {}
@@ -152,6 +158,14 @@ def main():
             print(f"{'ran' if ok else 'failed'} {name} in {seconds:.0f} s", flush=True)
     order = {t[0]: i for i, t in enumerate(tests)}
     results.sort(key=lambda result: order[result[0]])
+
+    if args.results:
+        folders = {t[0]: build_dir / ("cfg_" + t[1].replace(",", "_")) / t[0] for t in tests}
+        cfgs = {t[0]: t[1] for t in tests}
+        Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+        Path(args.results).write_text("".join(
+            f"{name}\t{cfgs[name]}\t{'PASS' if ok else 'KNOWN' if name in known else 'FAIL'}\t"
+            f"{folders[name]}\t{seconds:.1f}\n" for name, ok, _, seconds in results))
 
     passed = failed = known_failed = 0
     for name, ok, tail, seconds in results:

@@ -1,0 +1,4 @@
+`verilator_config
+
+// Testbenches and macro models carry no counters
+coverage_off -file "dv/*"
