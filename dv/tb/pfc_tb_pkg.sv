@@ -31,6 +31,20 @@ package pfc_tb_pkg;
   localparam logic [15:0] REG_TBL_DATA = 16'h304;
   localparam logic [15:0] REG_TBL_COMMIT = 16'h308;
   localparam logic [15:0] REG_TBL_STATUS = 16'h30C;
+  localparam logic [15:0] REG_BIST_CTRL = 16'h400;
+  localparam logic [15:0] REG_BIST_PRBS_SEED = 16'h404;
+  localparam logic [15:0] REG_BIST_MARKER = 16'h408;
+  localparam logic [15:0] REG_BIST_GNG_SEED = 16'h40C;
+  localparam logic [15:0] REG_BIST_LB_K = 16'h410;
+  localparam logic [15:0] REG_BIST_LB_KSIGMA = 16'h414;
+  localparam logic [15:0] REG_BIST_STATUS = 16'h41C;
+  localparam logic [15:0] REG_BIST_CHK_BITS_LO = 16'h420;
+  localparam logic [15:0] REG_BIST_CHK_BITS_HI = 16'h424;
+  localparam logic [15:0] REG_BIST_CHK_ERRS_LO = 16'h428;
+  localparam logic [15:0] REG_BIST_CHK_ERRS_HI = 16'h42C;
+  localparam logic [15:0] REG_BIST_CHK_FRAMES_LO = 16'h430;
+  localparam logic [15:0] REG_BIST_CRC_INFO = 16'h440;
+  localparam logic [15:0] REG_BIST_CRC_DEC = 16'h44C;
 
   // Timing constants as the specification tabulates them, kept apart from the
   // package copies so that a drift between the two shows up as a failure. The
@@ -74,6 +88,11 @@ package pfc_tb_pkg;
 
   int unsigned seed = 1;
   string test_name = "";
+
+  // Read by dv/coverage/cover_points.py from the log of a passing run
+  function automatic void cover_point(string point);
+    $display("COVER %s", point);
+  endfunction
 
   function automatic void fail(string message);
     $fatal(1, "FAIL %s seed=%0d: %s", test_name, seed, message);

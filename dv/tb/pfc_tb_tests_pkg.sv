@@ -305,6 +305,56 @@ package pfc_tb_tests_pkg;
       check_counting_reads();
       check_reset_first_cycle();
       check_latency();
+      check_bist_config();
+    endtask
+
+    // TEST-PATH CONFIGURATION ONLY IN BOTH SOFT RESETS
+    task check_bist_config();
+      typedef struct {
+        logic [15:0] addr;
+        string       name;
+        logic [31:0] reset;
+        logic [31:0] mask;
+      } bist_reg_t;
+      bist_reg_t config_regs[6];
+      logic [31:0] value;
+      config_regs = '{
+          '{REG_BIST_CTRL, "BIST_CTRL", 32'h0000_0300, 32'h0000_031F},
+          '{REG_BIST_PRBS_SEED, "BIST_PRBS_SEED", 32'h0000_0001, 32'h7FFF_FFFF},
+          '{REG_BIST_MARKER, "BIST_MARKER", 32'h0000_0000, 32'h0000_FFFF},
+          '{REG_BIST_GNG_SEED, "BIST_GNG_SEED", 32'h0000_0001, 32'hFFFF_FFFF},
+          '{REG_BIST_LB_K, "BIST_LB_K", 32'h0000_0040, 32'h0000_00FF},
+          '{REG_BIST_LB_KSIGMA, "BIST_LB_KSIGMA", 32'h0000_0000, 32'h0000_FFFF}
+      };
+      foreach (config_regs[i])
+      host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
+                       "reset value of %s", config_regs[i].name));
+
+      // Refused with neither, or only one, soft reset set
+      for (int srst = 0; srst < 3; srst++) begin
+        host.write_expect(REG_CTRL, 32'(srst), RESP_OKAY, "CTRL");
+        foreach (config_regs[i]) begin
+          value = config_regs[i].reset ^ config_regs[i].mask;
+          host.write_expect(config_regs[i].addr, value, RESP_SLVERR, $sformatf(
+                            "%s write with CTRL %0d", config_regs[i].name, srst));
+          host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
+                           "%s after a refused write with CTRL %0d", config_regs[i].name, srst));
+          if (srst == 0) cover_point($sformatf("%s write refused outside soft reset", config_regs[i].name));
+        end
+      end
+
+      // Accepted in both soft resets, bits not listed ignored
+      host.write_expect(REG_CTRL, 32'h3, RESP_OKAY, "CTRL both soft resets");
+      foreach (config_regs[i]) begin
+        value = config_regs[i].reset ^ config_regs[i].mask;
+        host.write_expect(config_regs[i].addr, value | ~config_regs[i].mask, RESP_OKAY, $sformatf(
+                          "%s write in both soft resets", config_regs[i].name));
+        host.read_expect(config_regs[i].addr, value, '1, RESP_OKAY, $sformatf(
+                         "%s after a write in both soft resets", config_regs[i].name));
+        host.write_expect(config_regs[i].addr, config_regs[i].reset, RESP_OKAY, $sformatf(
+                          "%s back to its reset value", config_regs[i].name));
+      end
+      host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "CTRL");
     endtask
 
     // RESET VALUES
@@ -814,7 +864,13 @@ package pfc_tb_tests_pkg;
     endfunction
 
     task run();
+      string part;
       build_code();
+      if ($value$plusargs("PART=%s", part)) begin
+        if (part != "length_limit") fail($sformatf("unknown part %s", part));
+        check_length_limit();
+        return;
+      end
       host.read_expect(REG_TBL_STATUS, 0, '1, RESP_OKAY, "TBL_STATUS after reset");
       check_words();
       check_stepping();
@@ -824,6 +880,7 @@ package pfc_tb_tests_pkg;
       check_encoder_lock();
       check_decoder_lock();
       check_generation_wrap();
+      check_full_queue();
     endtask
 
     function index_list_t sample_indices();
@@ -1069,6 +1126,154 @@ endtask
       host.write_expect(REG_DEC_CMPL_POP, 32'h0, RESP_SLVERR, "pop with no decoder record");
       host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
     endtask
+
+    // PUSH REFUSED WITH THE QUEUE FULL
+    // Without information or LLR beats no frame binds, except that the encoder
+    // may start its first frame. Pushes go on until the queue holds its depth.
+    task check_full_queue();
+      logic [31:0] status;
+      logic [31:0] refused;
+      logic [15:0] status_reg;
+      int depth;
+      int pushed;
+      for (int path = 0; path < 2; path++) begin
+        status_reg = path == PATH_ENC ? REG_ENC_Q_STATUS : REG_DEC_Q_STATUS;
+        depth = path == PATH_ENC ? cfg.enc_desc_depth : cfg.dec_desc_depth;
+        pushed = 0;
+        read(status_reg, status);
+        while (int'(status[7:0]) < depth) begin
+          check(pushed <= depth, $sformatf(
+                "path %0d: queue holds %0d after %0d pushes", path, status[7:0], pushed));
+          push_desc(path, 24, 0, 0, 1, 16'h7000 + 16'(256 * path + pushed), RESP_OKAY,
+                    "push into a queue with room");
+          pushed++;
+          read(status_reg, status);
+        end
+        check(int'(status[15:8]) == cfg.cmpl_depth - pushed, $sformatf(
+              "path %0d: %0d free completion entries after %0d pushes, expected %0d", path,
+              status[15:8], pushed, cfg.cmpl_depth - pushed));
+
+        host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
+        counter(CNT_DESC_REFUSED, refused);
+        push_desc(path, 24, 0, 0, 1, 16'h7EEE, RESP_SLVERR, "push into a full queue");
+        expect_counter(CNT_DESC_REFUSED, refused + 1, "push into a full queue");
+        expect_irq_bit(IRQ_DESC_REFUSED, 1, "push into a full queue");
+        host.read_expect(status_reg, status, 32'h0000_FFFF, RESP_OKAY,
+                         "queue status after the refused push");
+        cover_point("descriptor refused with the queue full");
+
+        // Soft reset aborts every entry, in push order
+        host.write_expect(REG_CTRL, 32'h1 << path, RESP_OKAY, "soft reset on");
+        for (int i = 0; i < pushed; i++)
+        expect_record(path, 16'h7000 + 16'(256 * path + i), 12'h047, 12'hFFF, 0,
+                      "aborted record of a full queue");
+        host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "soft reset off");
+        host.read_expect(status_reg, 32'(cfg.cmpl_depth) << 8, 32'h0001_FFFF, RESP_OKAY,
+                         "queue status after the aborted records");
+      end
+      host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
+    endtask
+
+    // FRAME AT THE LENGTH LIMIT
+    // One terminated frame of 2^24-1 steps from the PRBS source through the
+    // loopback into the decoder, checked at decoded out, in both records and
+    // by the PRBS checker. Run it on the smallest build with a code file.
+    task check_length_limit();
+      localparam int unsigned LIMIT = (1 << 24) - 1;
+      localparam logic [15:0] TAG = 16'h4C1A;
+      int unsigned tail;
+      longint unsigned beats;
+      longint unsigned deadline;
+      logic [63:0] checked_bits;
+      logic [31:0] value;
+      logic [31:0] expected_crc;
+      bit seen_last;
+
+      check(code_from_file, "length_limit needs +CODE with a code of this build");
+      tail = tail_length(LIMIT % code_period);
+      load_and_commit(0);
+      host.write_expect(REG_CTRL, 32'h3, RESP_OKAY, "both soft resets");
+      host.write_expect(REG_BIST_CTRL, 32'h0000_030F, RESP_OKAY, "PRBS-31 source, checker, CRC, loopback");
+      host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "soft resets off");
+
+      host.write_expect(REG_DEC_DESC_LEN, LIMIT, RESP_OKAY, "DEC_DESC_LEN");
+      host.read_expect(REG_DEC_DESC_LEN, 32'h00FF_FFFF, '1, RESP_OKAY, "DEC_DESC_LEN at the limit");
+      host.write_expect(REG_DEC_DESC_PUSH, desc_word(0, 0, 1, TAG), RESP_OKAY, "decoder push");
+      host.write_expect(REG_ENC_DESC_LEN, LIMIT, RESP_OKAY, "ENC_DESC_LEN");
+      host.write_expect(REG_ENC_DESC_PUSH, desc_word(0, 0, 1, TAG), RESP_OKAY, "encoder push");
+
+      // Decoded out: one beat per information step, sof first, TLAST last
+      beats = 0;
+      seen_last = 1'b0;
+      deadline = sys.cycle + longint'(LIMIT) + longint'(tail) + 100000;
+      while (!seen_last) begin
+        @(posedge sys.clk);
+        check(sys.cycle < deadline, $sformatf("decoded beat %0d not out by cycle %0d", beats, deadline));
+        if (sink.dec.tvalid === 1'b1 && sink.dec.tready === 1'b1) begin
+          check(sink.dec.tuser[2:0] == {1'b0, beats == 0, 1'b0} &&
+                sink.dec.tuser[30:15] == TAG, $sformatf(
+                "decoded beat %0d: TUSER %08h", beats, sink.dec.tuser));
+          seen_last = sink.dec.tlast;
+          beats++;
+        end
+      end
+      check(beats == LIMIT, $sformatf("TLAST on decoded beat %0d, expected %0d", beats, LIMIT));
+
+      expect_record(PATH_ENC, TAG, 12'h003, 12'hFFF, int'(LIMIT + tail), "encoder record");
+      host.poll(REG_DEC_Q_STATUS, 32'h0001_0000, 32'h0001_0000, 20000, "decoder record");
+      read(REG_DEC_CMPL_W2, value);
+      check(value == 0, $sformatf("corrected bits %0d, expected 0", value));
+      read(REG_DEC_CMPL_W3, value);
+      check(value == 0, $sformatf("unsatisfied checks %0d, expected 0", value));
+      expect_record(PATH_DEC, TAG, 12'h003, 12'hFFF, int'(LIMIT + tail), "decoder record");
+      expect_counter(CNT_ENC_FRAMES, 1, "one encoder frame");
+      expect_counter(CNT_DEC_FRAMES, 1, "one decoder frame");
+      for (int i = 2; i < NUM_CNT; i++) expect_counter(i, 0, "no event");
+
+      // Statistics from the snapshot that a BIST_STATUS read takes
+      repeat (8) @(posedge sys.clk);
+      read(REG_BIST_STATUS, value);
+      checked_bits = longint'(LIMIT) * longint'(cfg.lanes);
+      host.read_expect(REG_BIST_CHK_BITS_LO, checked_bits[31:0], '1, RESP_OKAY, "checked bits");
+      host.read_expect(REG_BIST_CHK_BITS_HI, {16'b0, checked_bits[47:32]}, '1, RESP_OKAY,
+                       "checked bits, high word");
+      host.read_expect(REG_BIST_CHK_ERRS_LO, 0, '1, RESP_OKAY, "bit errors");
+      host.read_expect(REG_BIST_CHK_ERRS_HI, 0, '1, RESP_OKAY, "bit errors, high word");
+      host.read_expect(REG_BIST_CHK_FRAMES_LO, 0, '1, RESP_OKAY, "errored frames");
+      expected_crc = prbs_crc(TAG, LIMIT);
+      host.read_expect(REG_BIST_CRC_INFO, expected_crc, '1, RESP_OKAY, "CRC of the information steps");
+      host.read_expect(REG_BIST_CRC_DEC, expected_crc, '1, RESP_OKAY, "CRC of decoded out");
+      cover_point("frame at the descriptor limit (16777215 steps)");
+    endtask
+
+    // CRC-32 of the PRBS-31 steps of one frame with SEED 1, one byte per step
+    // and lane group of eight, lane 0 in bit 0
+    function logic [31:0] prbs_crc(logic [15:0] tag, int unsigned steps);
+      logic [30:0] state;
+      logic [31:0] crc;
+      logic [7:0] byte_value;
+      logic [30:0] seed_x;
+      logic b;
+      int bytes_per_step;
+      seed_x = 31'h1 ^ ({16'b0, tag[14:0]} << 16) ^ 31'(tag);
+      state = seed_x == 0 ? 31'h1 : seed_x;  // state[k] is b(k) of the window
+      crc = 32'hFFFF_FFFF;
+      bytes_per_step = (cfg.lanes + 7) / 8;
+      for (int unsigned step = 0; step < steps; step++) begin
+        for (int j = 0; j < bytes_per_step; j++) begin
+          byte_value = '0;
+          for (int l = 0; l < 8; l++) begin
+            if (8 * j + l >= cfg.lanes) break;
+            b = state[0];
+            byte_value[l] = b;
+            state = {state[0] ^ state[3], state[30:1]};
+          end
+          crc ^= {24'b0, byte_value};
+          for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+        end
+      end
+      return ~crc;
+    endfunction
 
     // GENERATION WRAPS AT 8 BITS
     task check_generation_wrap();
