@@ -712,7 +712,7 @@ package pfc_tb_pkg;
   // DEFRAMER SINK ON DECODED OUT
   class pfc_tb_sink;
     typedef struct {
-      longint unsigned after;  // beats taken before the stall starts
+      longint unsigned after;   // beats taken before the stall starts
       int              cycles;
     } stall_t;
 

@@ -327,8 +327,8 @@ package pfc_tb_tests_pkg;
           '{REG_BIST_LB_KSIGMA, "BIST_LB_KSIGMA", 32'h0000_0000, 32'h0000_FFFF}
       };
       foreach (config_regs[i])
-      host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
-                       "reset value of %s", config_regs[i].name));
+        host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
+                         "reset value of %s", config_regs[i].name));
 
       // Refused with neither, or only one, soft reset set
       for (int srst = 0; srst < 3; srst++) begin
@@ -339,7 +339,8 @@ package pfc_tb_tests_pkg;
                             "%s write with CTRL %0d", config_regs[i].name, srst));
           host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
                            "%s after a refused write with CTRL %0d", config_regs[i].name, srst));
-          if (srst == 0) cover_point($sformatf("%s write refused outside soft reset", config_regs[i].name));
+          if (srst == 0)
+            cover_point($sformatf("%s write refused outside soft reset", config_regs[i].name));
         end
       end
 
@@ -1015,7 +1016,7 @@ package pfc_tb_tests_pkg;
       host.write_expect(REG_TBL_ADDR, 32'h0000_0103, RESP_OKAY, "TBL_ADDR");
       host.write_expect(REG_TBL_DATA, 32'h0, RESP_SLVERR, "reserved word in slot 0");
       host.read_expect(REG_TBL_STATUS, 32'h0001_0201, '1, RESP_OKAY, "after a reserved write");
-endtask
+    endtask
 
     // DESCRIPTORS REFUSED
     task check_refused_push();
@@ -1150,8 +1151,12 @@ endtask
           read(status_reg, status);
         end
         check(int'(status[15:8]) == cfg.cmpl_depth - pushed, $sformatf(
-              "path %0d: %0d free completion entries after %0d pushes, expected %0d", path,
-              status[15:8], pushed, cfg.cmpl_depth - pushed));
+              "path %0d: %0d free completion entries after %0d pushes, expected %0d",
+              path,
+              status[15:8],
+              pushed,
+              cfg.cmpl_depth - pushed
+              ));
 
         host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
         counter(CNT_DESC_REFUSED, refused);
@@ -1193,7 +1198,8 @@ endtask
       tail = tail_length(LIMIT % code_period);
       load_and_commit(0);
       host.write_expect(REG_CTRL, 32'h3, RESP_OKAY, "both soft resets");
-      host.write_expect(REG_BIST_CTRL, 32'h0000_030F, RESP_OKAY, "PRBS-31 source, checker, CRC, loopback");
+      host.write_expect(REG_BIST_CTRL, 32'h0000_030F, RESP_OKAY,
+                        "PRBS-31 source, checker, CRC, loopback");
       host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "soft resets off");
 
       host.write_expect(REG_DEC_DESC_LEN, LIMIT, RESP_OKAY, "DEC_DESC_LEN");
@@ -1208,11 +1214,11 @@ endtask
       deadline = sys.cycle + longint'(LIMIT) + longint'(tail) + 100000;
       while (!seen_last) begin
         @(posedge sys.clk);
-        check(sys.cycle < deadline, $sformatf("decoded beat %0d not out by cycle %0d", beats, deadline));
+        check(sys.cycle < deadline, $sformatf(
+              "decoded beat %0d not out by cycle %0d", beats, deadline));
         if (sink.dec.tvalid === 1'b1 && sink.dec.tready === 1'b1) begin
-          check(sink.dec.tuser[2:0] == {1'b0, beats == 0, 1'b0} &&
-                sink.dec.tuser[30:15] == TAG, $sformatf(
-                "decoded beat %0d: TUSER %08h", beats, sink.dec.tuser));
+          check(sink.dec.tuser[2:0] == {1'b0, beats == 0, 1'b0} && sink.dec.tuser[30:15] == TAG,
+                $sformatf("decoded beat %0d: TUSER %08h", beats, sink.dec.tuser));
           seen_last = sink.dec.tlast;
           beats++;
         end
@@ -1241,7 +1247,8 @@ endtask
       host.read_expect(REG_BIST_CHK_ERRS_HI, 0, '1, RESP_OKAY, "bit errors, high word");
       host.read_expect(REG_BIST_CHK_FRAMES_LO, 0, '1, RESP_OKAY, "errored frames");
       expected_crc = prbs_crc(TAG, LIMIT);
-      host.read_expect(REG_BIST_CRC_INFO, expected_crc, '1, RESP_OKAY, "CRC of the information steps");
+      host.read_expect(REG_BIST_CRC_INFO, expected_crc, '1, RESP_OKAY,
+                       "CRC of the information steps");
       host.read_expect(REG_BIST_CRC_DEC, expected_crc, '1, RESP_OKAY, "CRC of decoded out");
       cover_point("frame at the descriptor limit (16777215 steps)");
     endtask
