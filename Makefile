@@ -27,7 +27,7 @@ COVER_FILE = +verilator+coverage+file+coverage.dat
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-deep formal-queues synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-banks formal-deep formal-queues synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -161,7 +161,9 @@ regress:
 # FORMAL
 # The unbounded proof covers processor 0; formal-deep adds a bounded check of
 # two processors (depth 40, about ten minutes), which stays outside CI.
-formal:
+formal: formal-banks formal-queues
+
+formal-banks:
 	@mkdir -p $(BUILD)/formal
 	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby prove > $(BUILD)/formal/prove.log 2>&1 \
 	  && echo "formal: pfc_banks prove passed" || { tail -20 $(BUILD)/formal/prove.log; echo "formal: pfc_banks prove failed"; exit 1; }
