@@ -235,3 +235,71 @@ class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
 because a bit two windows back is read three cycles before the first
 possible write of the newer bit. The argument is in the decoder note under
 "Post store steering".
+
+Closure review
+--------------
+
+A last review read the closure plan (area, timing, layout and proofs)
+against the requirements, this specification and the RTL as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - One 60,000-cell budget for the whole layout build. After every
+       proposed cut, two 4-lane processors and the noise generator alone
+       fill it, so no split of the total holds the required features.
+     - critical
+     - The layout build is placed and routed block by block at its own
+       parameters, from one configuration and one SDC, as the requirements
+       allow past 40,000 cells. No block may exceed 55,000 cells.
+     - ``make pnr`` (block tops in ``syn/pnr``), with the routed figures
+       by block in the synthesis note
+   * - DR-19
+     - The LLR-input loop is cut with candidates chosen by the registered
+       consume count alone. Two halves can be a running rate-1/2 frame
+       taking u and v, or a punctured last step and one dropped excess
+       half, and the next frame's sof follows in both. The running frame
+       must close short in the first case and the idle input must bind in
+       the second, which a count cannot tell apart.
+     - critical
+     - The frame state that decides a close or a bind is registered with
+       the candidate outcomes. Each half carries its distance to the next
+       frame start, so a drop run is one lookup.
+     - scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
+       tb_pfc_rmrx on 64 seeds, and the LLR input's synthesis top
+   * - DR-20
+     - A forwarding register on the DM store returns v(t)'s message where
+       check t needs v(t-M) when M equals m_max. A line ring that reads one
+       word ahead with the same depth is one cycle short.
+     - major
+     - The DM store is read at the processor's input link, which meets its
+       write only for M = 1 or m_max + 1. A line ring keeps its depth and
+       adds one register stage. The wrappers return X on a read of the
+       word written at the same edge.
+     - scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
+       ``lanes1_dec_mmax_chain`` and ``m64_dec_mmax_chain`` (M = m_max at
+       every CI build), tb_pfc_ram
+   * - DR-21
+     - A bank proof of a later processor with a free control word assumes
+       away the path it must cover, because that word comes from the
+       previous processor's line, not from the controller.
+     - major
+     - On pfc_dproc alone, the controller's guarantee is assumed of a
+       valid input word and asserted of the output word, which with the
+       controller-to-processor-0 proof covers the chain by induction.
+     - ``make formal``
+   * - DR-22
+     - Smaller queue depths in the layout build push the output FIFO below
+       the 512-bit macro threshold, so it costs about 850 cells more in
+       flops.
+     - minor
+     - Only queues already in flops may be made smaller. No depth was
+       changed.
+     - ``make pnr`` cell counts by block
