@@ -66,9 +66,10 @@ cycle m_max + 5 and the next processor one cycle later, so P_PROC is 6.
 ==============  ===========================================================
 Cycle           Work
 ==============  ===========================================================
-0               input link (control word, lambda, decisions, six messages)
-1               eight pre-store accesses, DM store write and read, line
-                write
+0               input link (control word, lambda, decisions, six messages),
+                DM store read
+1               eight pre-store accesses, DM store write, line write, DM
+                word registered
 2               bank data select, mask substitution, CNU input register
 3               CNU stage 1: signs, two smallest magnitudes
 4               CNU stage 2: offset and sign per edge
@@ -96,23 +97,36 @@ Store         Wrapper             Banks          Depth        Address
 pre store     pfc_bank, 8 ports   n_pre_banks    m_max        base + ((n - q) mod W)
                                                               from the bank map
 DM store      pfc_ram_1r1w        1              m_max        write at seq, read at
-                                                              seq - M
+                                                              seq - M a cycle
+                                                              earlier
 post store    pfc_bank, 2 ports   3 per class    m_max / 2    seq mod (m_max / 2),
                                                               bank from directory
 D0 line       pfc_dline           1              m_max - 1    ring, delay m_max
 line          pfc_dline           1              m_max        ring, delay m_max + 1
 ============  ==================  =============  ===========  ======================
 
-The lines are rings in ``pfc_ram_1r1w`` whose word is read and overwritten
-in the same cycle, which makes the delay one more than the depth. The line
-carries the control word, both lambdas and the incoming decisions from cycle
+The lines are rings in ``pfc_ram_1r1w``. Each cycle a ring writes the
+pointer word and reads the word after it, which was written depth - 1
+cycles earlier, and a register behind the RAM adds the last cycle, so the
+delay is one more than the depth. The line carries the control word, both lambdas and the incoming decisions from cycle
 1 to the exit side. The post store has five classes (DM, DA, U1,
 U2 and U3), each with its own directory of m_max entries in flops. An entry
 holds a valid bit and the bank of one step index. D0 variable-to-check
 messages need no store, because check t takes them from its own input link.
 
-When M equals m_max the DM read and write of a step meet on one word. The
-1R1W RAM returns the old word, which is the one the check needs.
+The platform does not define a read of the word written at the same edge
+(see ``doc/synthesis.rst``), so no store of the processor issues one. When
+M equals m_max the DM read of check t and the write of v(t) name the same
+word. The read is therefore issued from the input link, a cycle before the
+step's own write, and its word waits a cycle in a register. The write in
+that cycle belongs to the step before, which meets the read only for M = 1
+or m_max + 1, and neither is a legal code. A forwarding register would
+not do, because check t needs v(t - M), the old word, and a store one
+word deeper would break the step index, which counts modulo m_max.
+
+Every reader in the processor takes its word in the cycle after the read,
+so all of its wrappers are built with ``READ_HOLD`` 0 and keep no hold
+flops.
 
 Post store steering
 -------------------

@@ -2,7 +2,8 @@
 module pfc_bank #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 256,
-    parameter int unsigned PORTS = 2
+    parameter int unsigned PORTS = 2,
+    parameter bit READ_HOLD = 1'b1  // rdata held after the cycle that follows a read
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -40,8 +41,9 @@ module pfc_bank #(
   assign ram_en = |req;
 
   pfc_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .READ_HOLD(READ_HOLD)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en),

@@ -59,10 +59,12 @@ module pfc_dproc #(
   index_t [NUM_PRE-1:0] pre_addr;
   word_t [NUM_PRE_EDGES-1:0] pre_wdata;
   word_t [NUM_PRE_EDGES-1:0] pre_rdata;
+  logic dm_read;
   word_t dm_rdata;
 
   logic s2_go_q;
   word_t s2_d0_q;
+  word_t s2_dm_q;
   logic [OFS_W-1:0] s2_offset_q;
   logic [NUM_POST-1:0] s2_sub_q;
   logic [NUM_POST-1:0] s2_sub_pos_q;
@@ -151,19 +153,25 @@ module pfc_dproc #(
       .rd_data    (pre_rdata)
   );
 
-  // DM messages wait by step index until check t+M reads them. With
-  // M = m_max the read and the write meet on one word and the old word
-  // is the one wanted.
+  // DM messages wait by step index until check t+M reads them. The read
+  // is issued from the input link, a cycle before the step's own write,
+  // because with M = m_max both name one word and the platform does not
+  // define a read of the word written at the same edge. The write beside
+  // the read is that of the previous step, which meets it only for M = 1
+  // or m_max + 1.
+  assign dm_read = in_link.ctl.valid && is_active(in_link.ctl.active) && !in_link.ctl.edges[0].sub;
+
   pfc_ram_1r1w #(
-      .DEPTH(M_MAX),
-      .WIDTH(WORD_W)
+      .DEPTH    (M_MAX),
+      .WIDTH    (WORD_W),
+      .READ_HOLD(1'b0)
   ) u_dm_store (
       .clk  (clk),
       .we   (s1_go_q),
       .waddr(s1_link_q.ctl.seq),
       .wdata(s1_link_q.msg[MSG_DM]),
-      .re   (s1_go_q && !s1_link_q.ctl.edges[0].sub),
-      .raddr(s1_link_q.ctl.dm_addr),
+      .re   (dm_read),
+      .raddr(in_link.ctl.dm_addr),
       .rdata(dm_rdata)
   );
 
@@ -199,6 +207,7 @@ module pfc_dproc #(
 
   always_ff @(posedge clk) begin
     s2_d0_q     <= s1_link_q.msg[MSG_D0];
+    s2_dm_q     <= dm_rdata;
     s2_offset_q <= s1_link_q.ctl.offset;
     for (int edge_i = 0; edge_i < NUM_POST; edge_i++) begin
       s2_sub_q[edge_i]           <= s1_link_q.ctl.edges[edge_i].sub;
@@ -212,7 +221,7 @@ module pfc_dproc #(
   // S2: SWITCH OUT AND EDGE MASKS
   always_comb begin
     word_t [NUM_POST-1:0] stored;
-    stored[0] = dm_rdata;
+    stored[0] = s2_dm_q;
     for (int edge_i = 1; edge_i < NUM_POST; edge_i++) begin
       stored[edge_i] = pre_rdata[edge_i-1];
     end

@@ -101,9 +101,10 @@ module pfc_post_store #(
     assign bank_addr[bank][1] = wr_index[ADDR_W-1:0];
 
     pfc_bank #(
-        .DEPTH(DEPTH),
-        .WIDTH(WORD_W),
-        .PORTS(2)
+        .DEPTH    (DEPTH),
+        .WIDTH    (WORD_W),
+        .PORTS    (2),
+        .READ_HOLD(1'b0)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),

@@ -43,9 +43,10 @@ module pfc_pre_store #(
   // BANKS
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     pfc_bank #(
-        .DEPTH(DEPTH),
-        .WIDTH(WORD_W),
-        .PORTS(NUM_PRE)
+        .DEPTH    (DEPTH),
+        .WIDTH    (WORD_W),
+        .PORTS    (NUM_PRE),
+        .READ_HOLD(1'b0)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
