@@ -99,13 +99,23 @@ word is written at the same edge. We read the Liberty views
 The polarity of ``wmask_in`` is not given either. The wrappers drive it
 high, and the macro models take a high bit as written.
 
-We keep the old word, as the behavioral array gives it, in the wrapper and
-the macro models. Two users depend on it. ``pfc_dline`` reads and
-overwrites the same ring word in every cycle, and the DM store of
-``pfc_dproc`` meets its read and write on one word when M equals m_max.
-Both must be checked against the register file chosen for tapeout, or
-changed so that the two ports never meet on a word, as ``pfc_time``
-already does by reading one word ahead of its write.
+No unit may therefore depend on the word a same-word read returns. In
+simulation the behavioral array of ``pfc_ram_1r1w`` (outside
+``SYNTHESIS``) and the fakeregfile models return X for such a read, so a
+remaining dependence fails a test. Synthesis and the proofs read the
+behavioral array with the old word.
+
+The decoder core never issues such a read:
+
+- ``pfc_dline`` keeps its ring depth of DELAY - 1 words, writes the pointer
+  word and reads the word after it, and registers the read data to make up
+  the last cycle of the delay.
+- The DM store of ``pfc_dproc`` is read from the processor's input link, a
+  cycle before the step's own write. The write beside it belongs to the
+  step before, which names the same word only for M = 1 or m_max + 1,
+  neither of them legal (see ``doc/decoder.rst``).
+
+``pfc_time`` reads one word ahead of its write as well.
 
 Macro models
 ~~~~~~~~~~~~
@@ -118,14 +128,23 @@ cycle without a read, which Verilator turns into random bits under
 ``--x-assign unique``.
 
 The unit test ``tb_pfc_ram`` (``make unit UNIT=pfc_ram``) runs each wrapper
-twice on the same random traffic, once with ``MACRO_MIN_BITS`` 1 (macro
-tiles on the models) and once with 0 (behavioral array), and compares the
-read data in every cycle after the first read. It covers 12 single-port
-and 6 1R1W shapes, including multi-row and padded tilings and
-non-power-of-two depths, and checks that each wrapper picks the expected
-tile shape. Idle stretches, back-to-back reads and same-word read and
-write on the 1R1W wrapper are each checked at least a thousand (a hundred
-for collisions) times per shape.
+in four forms on the same random traffic: macro tiles on the models
+(``MACRO_MIN_BITS`` 1) and the behavioral array (0), each with
+``READ_HOLD`` 1 and 0. Every form is checked against a reference array in
+the testbench:
+
+- In the cycle after a read, every form returns the word read.
+- In other cycles, the forms with the hold return the last word read, and
+  the forms without it must differ from that word in at least 99% of
+  those cycles.
+- After a 1R1W read of the word written at the same edge, every form must
+  return neither the old nor the new word.
+
+It covers 12 single-port and 6 1R1W shapes, including multi-row and padded
+tilings and non-power-of-two depths, and checks that each wrapper picks
+the expected tile shape. Reads, cycles without a read and same-word reads
+are each checked at least a thousand times per shape (a hundred for
+same-word reads).
 
 Hierarchy
 ---------

@@ -50,8 +50,6 @@ module pfc_ram_1r1w #(
   if (!USE_MACRO) begin : g_model
 
     // BEHAVIORAL ARRAY
-    // Both ports sample the array at the same edge, so a read of the word
-    // being written returns the old data.
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -62,9 +60,16 @@ module pfc_ram_1r1w #(
 
     logic [WIDTH-1:0] read_word_q;
 
+    // The platform leaves a read of the word written at the same edge
+    // undefined. Simulation returns X for it, as the macro models do, so
+    // that a user that depends on either word fails its tests.
     always_ff @(posedge clk) begin
       if (re) begin
+`ifdef SYNTHESIS
         read_word_q <= mem[raddr];
+`else
+        read_word_q <= (we && waddr == raddr) ? 'x : mem[raddr];
+`endif
       end
     end
 
@@ -127,9 +132,6 @@ module pfc_ram_1r1w #(
     assign wdata_padded = PADDED_W'(wdata);
 
     // TILES
-    // A read of the word being written in the same cycle is taken to return
-    // the old word, as in the behavioral array. The macro libraries do not
-    // say, so the macro models follow this rule.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_we;
       logic row_re;

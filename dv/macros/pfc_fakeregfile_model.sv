@@ -22,10 +22,11 @@ module pfc_fakeregfile_model #(
     end
   end
 
-  // A read of the word being written returns the old word. The output is
-  // unknown after a cycle without a read.
+  // The Liberty views do not say what a read of the word being written
+  // returns, so it is unknown here. The output is also unknown after a
+  // cycle without a read.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;

@@ -167,7 +167,9 @@ module tb_pfc_bank;
       narrow_wdata[port] = NARROW_WIDTH'($urandom());
     end
 
-    // Address ranges overlap often so that read-during-write is exercised.
+    // One read in four names the word written in that cycle. Its result is
+    // not defined, so it is left unchecked here, and tb_pfc_ram checks that
+    // the wrapper returns X for it.
     two_we = $urandom_range(0, 1) == 1;
     two_re = $urandom_range(0, 2) != 0;
     two_waddr = $clog2(TWO_DEPTH)'($urandom_range(0, TWO_DEPTH - 1));
@@ -244,7 +246,7 @@ module tb_pfc_bank;
 
     if (two_re) begin
       two_expect = two_mem[two_raddr];
-      two_expect_known = two_known[two_raddr];
+      two_expect_known = two_known[two_raddr] && !(two_we && two_waddr == two_raddr);
     end
     if (two_we) begin
       two_mem[two_waddr]   = two_wdata;

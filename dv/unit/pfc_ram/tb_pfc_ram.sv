@@ -1,4 +1,4 @@
-// RAM wrappers on the macro models against their behavioral arrays, shape by shape.
+// RAM wrappers in all four forms against a reference array, shape by shape.
 module tb_pfc_ram;
 
   localparam int unsigned SEED = 32'h5f1f_0107;
@@ -18,7 +18,13 @@ module tb_pfc_ram;
   localparam int RF_WIDTH[RF_CASES] = '{40, 64, 64, 50, 70, 100};
   localparam int RF_SHAPE[RF_CASES] = '{0, 1, 2, 2, 2, 0};
 
+  // FORMS
+  // Form f uses macro tiles when f is even and the behavioral array when it
+  // is odd, and keeps the read hold when f is below 2.
+  localparam int unsigned FORMS = 4;
+
   logic clk;
+  logic done;
   int unsigned cycle;
   int unsigned read_pct;
   int unsigned write_pct;
@@ -50,67 +56,73 @@ module tb_pfc_ram;
     logic we;
     logic [ADDR_W-1:0] addr;
     logic [WIDTH-1:0] wdata;
-    logic [WIDTH-1:0] macro_rdata;
-    logic [WIDTH-1:0] model_rdata;
+    logic [FORMS-1:0][WIDTH-1:0] rdata;
+    logic [WIDTH-1:0] ref_mem[DEPTH];
+    logic [WIDTH-1:0] expect_word;
     bit armed;
     bit read_last;
     int unsigned reads;
     int unsigned holds;
+    int unsigned unknowns;
+    int unsigned stale;
 
-    pfc_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .MACRO_MIN_BITS(1)
-    ) u_macro (
-        .clk  (clk),
-        .en   (en),
-        .we   (we),
-        .addr (addr),
-        .wdata(wdata),
-        .rdata(macro_rdata)
-    );
-
-    pfc_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .MACRO_MIN_BITS(0)
-    ) u_model (
-        .clk  (clk),
-        .en   (en),
-        .we   (we),
-        .addr (addr),
-        .wdata(wdata),
-        .rdata(model_rdata)
-    );
+    for (genvar form = 0; form < FORMS; form++) begin : g_form
+      pfc_ram_sp #(
+          .DEPTH         (DEPTH),
+          .WIDTH         (WIDTH),
+          .MACRO_MIN_BITS((form % 2 == 0) ? 1 : 0),
+          .READ_HOLD     (form < 2)
+      ) u_ram (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata[form])
+      );
+    end
 
     initial begin
-      if (u_macro.g_macro.SHAPE != SP_SHAPE[index])
+      if (g_form[0].u_ram.g_macro.SHAPE != SP_SHAPE[index])
         $fatal(
             1,
             "tb_pfc_ram: sp %0dx%0d picked shape %0d, expected %0d",
             DEPTH,
             WIDTH,
-            u_macro.g_macro.SHAPE,
+            g_form[0].u_ram.g_macro.SHAPE,
             SP_SHAPE[index]
         );
     end
 
+    // REFERENCE
     always @(posedge clk) begin
       read_last <= en && !we;
-      if (en && !we && cycle > DEPTH) armed <= 1'b1;
+      if (en && !we) begin
+        expect_word <= ref_mem[addr];
+        if (cycle > DEPTH) armed <= 1'b1;
+      end
+      if (en && we) ref_mem[addr] <= wdata;
     end
 
-    // Every word is written once before the first read, so both arrays
-    // hold the same contents.
+    // Every word is written once before the first read. A form without the
+    // hold is checked only in the cycle after a read, and must not show the
+    // last word in most other cycles.
     always @(negedge clk) begin
       if (armed) begin
-        if (macro_rdata !== model_rdata) begin
-          $display("tb_pfc_ram: seed %0h cycle %0d sp %0dx%0d rdata macro %h model %h", SEED,
-                   cycle, DEPTH, WIDTH, macro_rdata, model_rdata);
-          errors++;
-        end
         if (read_last) reads++;
         else holds++;
+        for (int form = 0; form < FORMS; form++) begin
+          if (read_last || form < 2) begin
+            if (rdata[form] !== expect_word) begin
+              $display("tb_pfc_ram: seed %0h cycle %0d sp %0dx%0d form %0d rdata %h expected %h",
+                       SEED, cycle, DEPTH, WIDTH, form, rdata[form], expect_word);
+              errors++;
+            end
+          end else begin
+            unknowns++;
+            if (rdata[form] === expect_word) stale++;
+          end
+        end
       end
 
       wdata = WIDTH'(random_word());
@@ -122,6 +134,19 @@ module tb_pfc_ram;
         en   = $urandom_range(0, 99) < read_pct + write_pct;
         we   = $urandom_range(0, read_pct + write_pct) < write_pct;
         addr = ADDR_W'($urandom_range(0, DEPTH - 1));
+      end
+    end
+
+    always @(posedge done) begin
+      $display("tb_pfc_ram: sp %0dx%0d %0d reads %0d holds %0d unheld (%0d stale) checked", DEPTH,
+               WIDTH, reads, holds, unknowns, stale);
+      if (reads < 1000 || holds < 1000) begin
+        $display("tb_pfc_ram: sp %0dx%0d checked too few cycles", DEPTH, WIDTH);
+        errors++;
+      end
+      if (stale * 100 > unknowns) begin
+        $display("tb_pfc_ram: sp %0dx%0d keeps the word without the hold", DEPTH, WIDTH);
+        errors++;
       end
     end
   end
@@ -137,69 +162,83 @@ module tb_pfc_ram;
     logic [WIDTH-1:0] wdata;
     logic re;
     logic [ADDR_W-1:0] raddr;
-    logic [WIDTH-1:0] macro_rdata;
-    logic [WIDTH-1:0] model_rdata;
+    logic [FORMS-1:0][WIDTH-1:0] rdata;
+    logic [WIDTH-1:0] ref_mem[DEPTH];
+    logic [WIDTH-1:0] expect_word;
+    logic [WIDTH-1:0] collide_word;
+    bit expect_unknown;
     bit armed;
     bit read_last;
     int unsigned reads;
     int unsigned holds;
     int unsigned collisions;
+    int unsigned unknowns;
+    int unsigned stale;
 
-    pfc_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .MACRO_MIN_BITS(1)
-    ) u_macro (
-        .clk  (clk),
-        .we   (we),
-        .waddr(waddr),
-        .wdata(wdata),
-        .re   (re),
-        .raddr(raddr),
-        .rdata(macro_rdata)
-    );
-
-    pfc_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .MACRO_MIN_BITS(0)
-    ) u_model (
-        .clk  (clk),
-        .we   (we),
-        .waddr(waddr),
-        .wdata(wdata),
-        .re   (re),
-        .raddr(raddr),
-        .rdata(model_rdata)
-    );
+    for (genvar form = 0; form < FORMS; form++) begin : g_form
+      pfc_ram_1r1w #(
+          .DEPTH         (DEPTH),
+          .WIDTH         (WIDTH),
+          .MACRO_MIN_BITS((form % 2 == 0) ? 1 : 0),
+          .READ_HOLD     (form < 2)
+      ) u_ram (
+          .clk  (clk),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata),
+          .re   (re),
+          .raddr(raddr),
+          .rdata(rdata[form])
+      );
+    end
 
     initial begin
-      if (u_macro.g_macro.SHAPE != RF_SHAPE[index])
+      if (g_form[0].u_ram.g_macro.SHAPE != RF_SHAPE[index])
         $fatal(
             1,
             "tb_pfc_ram: 1r1w %0dx%0d picked shape %0d, expected %0d",
             DEPTH,
             WIDTH,
-            u_macro.g_macro.SHAPE,
+            g_form[0].u_ram.g_macro.SHAPE,
             RF_SHAPE[index]
         );
     end
 
+    // REFERENCE
+    // A read of the word written at the same edge has no defined result.
     always @(posedge clk) begin
       read_last <= re;
-      if (re && cycle > DEPTH) armed <= 1'b1;
-      if (re && we && raddr == waddr && cycle > DEPTH) collisions++;
+      if (re) begin
+        expect_word <= ref_mem[raddr];
+        collide_word <= wdata;
+        expect_unknown <= we && waddr == raddr;
+        if (cycle > DEPTH) armed <= 1'b1;
+      end
+      if (we) ref_mem[waddr] <= wdata;
     end
 
+    // A same-word read and write must return neither the old nor the new
+    // word in any form, so that a user relying on one of them fails.
     always @(negedge clk) begin
       if (armed) begin
-        if (macro_rdata !== model_rdata) begin
-          $display("tb_pfc_ram: seed %0h cycle %0d 1r1w %0dx%0d rdata macro %h model %h", SEED,
-                   cycle, DEPTH, WIDTH, macro_rdata, model_rdata);
-          errors++;
-        end
         if (read_last) reads++;
         else holds++;
+        if (read_last && expect_unknown) collisions++;
+        for (int form = 0; form < FORMS; form++) begin
+          if (read_last || form < 2) begin
+            if (expect_unknown ? (rdata[form] === expect_word || rdata[form] === collide_word) :
+                rdata[form] !== expect_word) begin
+              $display(
+                  "tb_pfc_ram: seed %0h cycle %0d 1r1w %0dx%0d form %0d rdata %h expected %s%h",
+                  SEED, cycle, DEPTH, WIDTH, form, rdata[form],
+                  expect_unknown ? "unknown, not " : "", expect_word);
+              errors++;
+            end
+          end else begin
+            unknowns++;
+            if (rdata[form] === expect_word) stale++;
+          end
+        end
       end
 
       wdata = WIDTH'(random_word());
@@ -216,6 +255,20 @@ module tb_pfc_ram;
             ADDR_W'($urandom_range(0, DEPTH - 1));
       end
     end
+
+    always @(posedge done) begin
+      $display(
+          "tb_pfc_ram: 1r1w %0dx%0d %0d reads %0d holds %0d collisions %0d unheld (%0d stale) checked",
+          DEPTH, WIDTH, reads, holds, collisions, unknowns, stale);
+      if (reads < 1000 || holds < 1000 || collisions < 100) begin
+        $display("tb_pfc_ram: 1r1w %0dx%0d checked too few cycles", DEPTH, WIDTH);
+        errors++;
+      end
+      if (stale * 100 > unknowns) begin
+        $display("tb_pfc_ram: 1r1w %0dx%0d keeps the word without the hold", DEPTH, WIDTH);
+        errors++;
+      end
+    end
   end
 
   // PHASES
@@ -225,6 +278,7 @@ module tb_pfc_ram;
     void'($urandom(SEED));
     cycle = 0;
     errors = 0;
+    done = 1'b0;
     read_pct = 50;
     write_pct = 30;
     collide_pct = 20;
@@ -238,52 +292,9 @@ module tb_pfc_ram;
       end
     end
 
-    for (int index = 0; index < SP_CASES; index++) begin
-      int unsigned reads;
-      int unsigned holds;
-      case (index)
-        0: {reads, holds} = {g_sp[0].reads, g_sp[0].holds};
-        1: {reads, holds} = {g_sp[1].reads, g_sp[1].holds};
-        2: {reads, holds} = {g_sp[2].reads, g_sp[2].holds};
-        3: {reads, holds} = {g_sp[3].reads, g_sp[3].holds};
-        4: {reads, holds} = {g_sp[4].reads, g_sp[4].holds};
-        5: {reads, holds} = {g_sp[5].reads, g_sp[5].holds};
-        6: {reads, holds} = {g_sp[6].reads, g_sp[6].holds};
-        7: {reads, holds} = {g_sp[7].reads, g_sp[7].holds};
-        8: {reads, holds} = {g_sp[8].reads, g_sp[8].holds};
-        9: {reads, holds} = {g_sp[9].reads, g_sp[9].holds};
-        10: {reads, holds} = {g_sp[10].reads, g_sp[10].holds};
-        default: {reads, holds} = {g_sp[11].reads, g_sp[11].holds};
-      endcase
-      $display("tb_pfc_ram: sp %0dx%0d %0d reads %0d holds checked", SP_DEPTH[index],
-               SP_WIDTH[index], reads, holds);
-      if (reads < 1000 || holds < 1000)
-        $fatal(
-            1, "tb_pfc_ram: sp %0dx%0d checked too few cycles", SP_DEPTH[index], SP_WIDTH[index]
-        );
-    end
-
-    for (int index = 0; index < RF_CASES; index++) begin
-      int unsigned reads;
-      int unsigned holds;
-      int unsigned collisions;
-      case (index)
-        0: {reads, holds, collisions} = {g_rf[0].reads, g_rf[0].holds, g_rf[0].collisions};
-        1: {reads, holds, collisions} = {g_rf[1].reads, g_rf[1].holds, g_rf[1].collisions};
-        2: {reads, holds, collisions} = {g_rf[2].reads, g_rf[2].holds, g_rf[2].collisions};
-        3: {reads, holds, collisions} = {g_rf[3].reads, g_rf[3].holds, g_rf[3].collisions};
-        4: {reads, holds, collisions} = {g_rf[4].reads, g_rf[4].holds, g_rf[4].collisions};
-        default: {reads, holds, collisions} = {g_rf[5].reads, g_rf[5].holds, g_rf[5].collisions};
-      endcase
-      $display("tb_pfc_ram: 1r1w %0dx%0d %0d reads %0d holds %0d collisions checked",
-               RF_DEPTH[index], RF_WIDTH[index], reads, holds, collisions);
-      if (reads < 1000 || holds < 1000 || collisions < 100)
-        $fatal(
-            1, "tb_pfc_ram: 1r1w %0dx%0d checked too few cycles", RF_DEPTH[index], RF_WIDTH[index]
-        );
-    end
-
-    if (errors != 0) $fatal(1, "tb_pfc_ram: %0d mismatches", errors);
+    done = 1'b1;
+    #1;
+    if (errors != 0) $fatal(1, "tb_pfc_ram: %0d errors", errors);
     $display("PASS tb_pfc_ram");
     $finish;
   end
