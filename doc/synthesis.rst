@@ -73,10 +73,36 @@ in rows by the upper address bits and placed side by side for width, and
 the last column can be wider than the data.
 
 The macro output is unknown after a cycle without a read and changes on a
-write. Each wrapper therefore registers the read and the row, passes the
-macro output only in the cycle after a read, and holds the last read word
-in flops otherwise. This costs WIDTH flops and a WIDTH-bit multiplexer per
-wrapper, and keeps the read timing of the behavioral array.
+write. Both wrappers register the read and the row, and pass the macro
+output in the cycle after a read. The parameter ``READ_HOLD`` decides the
+other cycles:
+
+- With ``READ_HOLD`` 1 (the default) the wrapper holds the last read word
+  in flops, at a cost of WIDTH flops and a WIDTH-bit multiplexer.
+- With ``READ_HOLD`` 0 it keeps no hold. Its read data is valid only in
+  the cycle after a read, and simulation drives it to X in every other
+  cycle, so a reader that relies on a held word fails its tests.
+
+Every RAM of the decoder processor (pre store, post store, DM store and
+both lines) is read only in the cycle after its read and is built without
+the hold. One processor at the layout configuration (4 lanes, m_max 32,
+t_max 16) measured before and after:
+
+===========================  =========  ========  ================  ===========
+Processor RAMs               Cells      Macros    Area (um2)        WC slack
+===========================  =========  ========  ================  ===========
+with the hold (6cf154b)      23,896     61        7,617             +1,764 ps
+without the hold             21,237     61        7,208             +1,773 ps
+===========================  =========  ========  ================  ===========
+
+The pre store saves 1,272 cells, the post store 1,365 and the DM store and
+lines 854. The registers that the DM read and the lines gained (see Read
+during write) add 349 cells to the processor's own logic, and the CNU and
+VNU, whose RTL did not change, map to 483 more cells. The runs are
+``syn/synth.sh pfc_syn_dproc SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D
+PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"``. ``config.mk`` sets
+``PFC_ASAP7_LAYOUT`` only for ``pfc_top_layout``, so the define is passed
+by hand, and with it ``pfc_syn_dproc`` takes the layout configuration.
 
 Read during write
 ~~~~~~~~~~~~~~~~~

@@ -1,6 +1,10 @@
 // Synthesis top for one decoder processor with the core's link type.
 module pfc_syn_dproc #(
+`ifdef PFC_ASAP7_LAYOUT
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_PNR,
+`else
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+`endif
     parameter type ctl_t = pfc_dec_pkg::pfc_dec_types#(CFG)::ctl_t,
     parameter type link_t = pfc_dec_pkg::pfc_dec_types#(CFG)::link_t
 ) (
