@@ -20,7 +20,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests sweep regress formal formal-deep synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests sweep regress formal formal-dproc formal-deep synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -151,6 +151,14 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby prove > $(BUILD)/formal/prove.log 2>&1 \
 	  && echo "formal: pfc_banks prove passed" || { tail -20 $(BUILD)/formal/prove.log; echo "formal: pfc_banks prove failed"; exit 1; }
+
+# One processor with a free input word under the controller's guarantee,
+# proved by k-induction. With the proof from the controller into processor 0
+# it covers every processor of the chain.
+formal-dproc:
+	@mkdir -p $(BUILD)/formal
+	@sby -f --prefix $(BUILD)/formal/pfc_dproc dv/formal/pfc_formal_dproc.sby prove > $(BUILD)/formal/dproc.log 2>&1 \
+	  && echo "formal: pfc_dproc prove passed" || { tail -20 $(BUILD)/formal/dproc.log; echo "formal: pfc_dproc prove failed"; exit 1; }
 
 formal-deep:
 	@mkdir -p $(BUILD)/formal

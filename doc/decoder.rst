@@ -202,25 +202,59 @@ wraps the whole core with the step, the table row and the code parameters
 as free inputs in every cycle, so the proof covers any table contents. The
 build is lanes 1, m_max 16, t_max 8 and n_pre_banks 12.
 
-The runs are ``sby -f --prefix build/formal/pfc_banks dv/formal/pfc_banks.sby``
-with the task name, and each exits non-zero unless its check passes.
-
-==========  ========  ============  ==================================  ===========
-Task        num_proc  Engine        Properties                          Result
-==========  ========  ============  ==================================  ===========
-prove       1         abc pdr       27 bank assertions (12 pre store,   proved,
-                                    15 post store), 6 CNU range,        unbounded
-                                    2 line fill
-bmc_two     2         smtbmc yices  the same for both processors        no failure
-                                                                        to depth 40
-==========  ========  ============  ==================================  ===========
-
-We checked that the proof is not vacuous with two faults. Without the drop
-rule in ``pfc_dctl``, and with post-store steering that ignores the bank
-being read, the prove task fails with a counterexample.
-
 A processor after the first takes its control word from the line of the
-one before, so its pre-store requests depend on RAM contents. The
-unbounded proof does not reach that far. The bounded task covers the first
-12 cycles in which processor 1 can access its pre store, and the concurrent
-form of the assertion runs on every bank in every simulation.
+one before, so its pre-store requests depend on RAM contents. The chain is
+therefore proved by induction over the processors, on the controller's
+guarantee (``guarantee`` in ``pfc_dec_types``). A valid control word meets
+it when:
+
+- no two enabled pre-store accesses name one bank,
+- all four entry writes are enabled unless the word carries ``conflict``,
+- the check read of edges DA to U3 is enabled exactly when the edge is not
+  substituted,
+- a substituted edge is neither stored nor bypassed, and ``sub_pos`` is
+  set only on a substituted edge.
+
+The base is the assertion in ``pfc_dec_core`` that the word into processor
+0 meets the guarantee. For the step, ``dv/formal/pfc_formal_dproc.sv``
+takes one processor alone with its input link free in every cycle. It
+assumes the guarantee of every valid input word and asserts it of every
+valid output word, beside the processor's own bank assertions. The index of
+a processor enters its logic only through the comparison with the step's
+``active`` count, and the free input gives both outcomes, so the proof at
+index 1 of 2 stands for every index. In simulation both sides are the
+concurrent assertions ``a_in_guarantee`` and ``a_out_guarantee`` of
+``pfc_dproc``, which every decoder test runs.
+
+Each run exits non-zero unless its check passes.
+
+==================  ========  =============  ==============================  ===========
+Run                 num_proc  Engine         Properties                      Result
+==================  ========  =============  ==============================  ===========
+``make formal``     1         abc pdr        27 bank assertions (12 pre      proved,
+                                             store, 15 post store), 6 CNU    unbounded
+                                             range, 4 line pointer and
+                                             fill, guarantee into
+                                             processor 0
+``make              2, one    smtbmc yices,  guarantee of the output word,   proved,
+formal-dproc``      taken     k-induction    27 bank, 6 CNU range, 4 line    unbounded
+                    alone     at depth 26    pointer and fill
+``make              2         smtbmc yices   the bank, CNU and line          no failure
+formal-deep``                                assertions of both processors   to depth 40
+==================  ========  =============  ==============================  ===========
+
+The induction depth of 26 covers the m_max + P_PROC = 22 cycles from the
+input link to the output link, so every output word in the induction trace
+entered within it. abc pdr did not finish the processor proof in ten
+minutes (frame 25, with the output guarantee still open), because it must
+learn the guarantee for every word of the line ring. ``make formal-dproc``
+took 3 minutes 9 seconds on a loaded eight-core machine, and
+``make formal`` 3 minutes 4 seconds.
+
+We checked that the proofs are not vacuous with faults applied to copies.
+Without the drop rule in ``pfc_dctl``, and with post-store steering that
+ignores the bank being read, the ``make formal`` task fails with a
+counterexample. With the input assumption cut to one access enable, the
+processor proof fails on a pre-store bank at step 3. With the output link
+taking its control word from one stage too early, it fails on the output
+guarantee at step 24.

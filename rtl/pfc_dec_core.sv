@@ -146,9 +146,16 @@ module pfc_dec_core #(
   end
 
   // ASSERTIONS
-  // Simulation only. The proof flow reads the one-expression bank
-  // assertions of pfc_bank and cannot parse these.
-`ifndef FORMAL
+  // The word into processor 0 meets the controller's guarantee. This is the
+  // base of the proof by induction over the chain, and pfc_dproc checks the
+  // same of every link in simulation.
+`ifdef FORMAL
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!link[0].ctl.valid || pfc_dec_types#(CFG)::guarantee(link[0].ctl));
+    end
+  end
+`else
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n || srst)
       in_valid |-> ##CORE_LATENCY out_valid);

@@ -77,6 +77,43 @@ package pfc_dec_pkg;
       lane_bits_t                hard_v;
       lane_msg_t [NUM_EDGES-1:0] msg;       // variable-to-check, in MSG_* order
     } link_t;
+
+    // CONTROLLER GUARANTEE
+    // Every valid word that pfc_dctl builds meets this, and a processor
+    // passes the word on unchanged. No two enabled pre-store accesses name
+    // one bank, the entry writes are all enabled unless the step carries a
+    // conflict, a check read is enabled exactly for an edge that is not
+    // substituted, and a substituted edge is neither stored nor bypassed.
+    static function automatic logic guarantee(ctl_t ctl);
+      logic ok;
+      ok = 1'b1;
+      for (int access = 0; access < NUM_PRE; access ++) begin
+        for (int earlier = 0; earlier < access; earlier++) begin
+          if (ctl.pre[earlier].en && ctl.pre[access].en
+              && ctl.pre[earlier].bank == ctl.pre[access].bank) begin
+            ok = 1'b0;
+          end
+        end
+        if (access < NUM_PRE_EDGES && !ctl.pre[access].en && !ctl.conflict) begin
+          ok = 1'b0;
+        end
+      end
+      for (int edge_i = 0; edge_i < NUM_POST; edge_i++) begin
+        if (ctl.edges[edge_i].store && ctl.edges[edge_i].bypass) begin
+          ok = 1'b0;
+        end
+        if (ctl.edges[edge_i].sub && (ctl.edges[edge_i].store || ctl.edges[edge_i].bypass)) begin
+          ok = 1'b0;
+        end
+        if (ctl.edges[edge_i].sub_pos && !ctl.edges[edge_i].sub) begin
+          ok = 1'b0;
+        end
+        if (edge_i > 0 && ctl.pre[NUM_PRE_EDGES+edge_i-1].en == ctl.edges[edge_i].sub) begin
+          ok = 1'b0;
+        end
+      end
+      return ok;
+    endfunction
   endclass
   // verilator lint_on DECLFILENAME
 

@@ -436,6 +436,18 @@ module pfc_dproc #(
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_link.ctl.valid));
+
+  // The proof of one processor assumes the first and proves the second.
+  logic in_guaranteed;
+  logic out_guaranteed;
+  assign in_guaranteed  = pfc_dec_types#(CFG)::guarantee(in_link.ctl);
+  assign out_guaranteed = pfc_dec_types#(CFG)::guarantee(out_link.ctl);
+
+  a_in_guarantee :
+  assert property (@(posedge clk) disable iff (!rst_n) in_link.ctl.valid |-> in_guaranteed);
+
+  a_out_guarantee :
+  assert property (@(posedge clk) disable iff (!rst_n) out_link.ctl.valid |-> out_guaranteed);
 `endif
 
 endmodule
