@@ -108,10 +108,11 @@ line          pfc_dline           1              m_max        ring, delay m_max 
 The lines are rings in ``pfc_ram_1r1w``. Each cycle a ring writes the
 pointer word and reads the word after it, which was written depth - 1
 cycles earlier, and a register behind the RAM adds the last cycle, so the
-delay is one more than the depth. The line carries the control word, both lambdas and the incoming decisions from cycle
-1 to the exit side. The post store has five classes (DM, DA, U1,
-U2 and U3), each with its own directory of m_max entries in flops. An entry
-holds a valid bit and the bank of one step index. D0 variable-to-check
+delay is one more than the depth. The line carries the control word, both
+lambdas and the incoming decisions from cycle 1 to the exit side. The post
+store has five classes (DM, DA, U1, U2 and U3), each with its own directory
+of m_max entries in flops. An entry holds a valid bit and the bank of one
+step index. D0 variable-to-check
 messages need no store, because check t takes them from its own input link.
 
 The platform does not define a read of the word written at the same edge
