@@ -84,6 +84,8 @@ package pfc_dec_pkg;
     // one bank, the entry writes are all enabled unless the step carries a
     // conflict, a check read is enabled exactly for an edge that is not
     // substituted, and a substituted edge is neither stored nor bypassed.
+    // verilator lint_off UNUSEDSIGNAL
+    // The guarantee reads the access and edge fields only.
     static function automatic logic guarantee(ctl_t ctl);
       logic ok;
       ok = 1'b1;
@@ -114,6 +116,7 @@ package pfc_dec_pkg;
       end
       return ok;
     endfunction
+    // verilator lint_on UNUSEDSIGNAL
   endclass
   // verilator lint_on DECLFILENAME
 
