@@ -249,8 +249,8 @@ input link to the output link, so every output word in the induction trace
 entered within it. abc pdr did not finish the processor proof in ten
 minutes (frame 25, with the output guarantee still open), because it must
 learn the guarantee for every word of the line ring. ``make formal-dproc``
-took 2 minutes 7 seconds on a loaded eight-core machine, and
-``make formal`` 1 minute 2 seconds.
+took 2 minutes 7 seconds on a loaded eight-core machine, ``make formal``
+1 minute 2 seconds and ``make formal-deep`` 50 minutes.
 
 We checked that the proofs are not vacuous with faults applied to copies.
 Without the drop rule in ``pfc_dctl``, and with post-store steering that
