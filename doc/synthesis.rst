@@ -143,6 +143,12 @@ The decoder core never issues such a read:
 
 ``pfc_time`` reads one word ahead of its write as well.
 
+We checked both directions on copies of the design. With the DM store read
+in cycle 1 beside its own step's write, as before, ``tb_pfc_dproc`` fails
+on a wrong message (run ``u_small_write_drop``, step 9). With fakeregfile
+models that return the old word, ``tb_pfc_ram`` fails on the two macro
+forms of every 1R1W shape.
+
 Macro models
 ~~~~~~~~~~~~
 
