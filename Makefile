@@ -27,7 +27,7 @@ COVER_FILE = +verilator+coverage+file+coverage.dat
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-banks formal-deep formal-queues synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-banks formal-dproc formal-deep formal-queues synth synth-layout mutants clean
 all: lint test elab
 
 # LINT
@@ -159,14 +159,23 @@ regress:
 	  --build-parallel $(BUILD_PARALLEL) --verilator-flags "$(SIM_FLAGS)" --run-flags "+verilator+rand+reset+2"
 
 # FORMAL
-# The unbounded proof covers processor 0; formal-deep adds a bounded check of
-# two processors (depth 40, about ten minutes), which stays outside CI.
-formal: formal-banks formal-queues
+# The bank proofs cover the controller into processor 0 and, by induction,
+# every later processor. formal-deep adds a bounded check of two processors
+# (depth 40), which stays outside CI.
+formal: formal-banks formal-dproc formal-queues
 
 formal-banks:
 	@mkdir -p $(BUILD)/formal
 	@sby -f --prefix $(BUILD)/formal/pfc_banks dv/formal/pfc_banks.sby prove > $(BUILD)/formal/prove.log 2>&1 \
 	  && echo "formal: pfc_banks prove passed" || { tail -20 $(BUILD)/formal/prove.log; echo "formal: pfc_banks prove failed"; exit 1; }
+
+# One processor with a free input word under the controller's guarantee,
+# proved by k-induction. With the proof from the controller into processor 0
+# it covers every processor of the chain.
+formal-dproc:
+	@mkdir -p $(BUILD)/formal
+	@sby -f --prefix $(BUILD)/formal/pfc_dproc dv/formal/pfc_formal_dproc.sby prove > $(BUILD)/formal/dproc.log 2>&1 \
+	  && echo "formal: pfc_dproc prove passed" || { tail -20 $(BUILD)/formal/dproc.log; echo "formal: pfc_dproc prove failed"; exit 1; }
 
 formal-deep:
 	@mkdir -p $(BUILD)/formal

@@ -66,9 +66,10 @@ cycle m_max + 5 and the next processor one cycle later, so P_PROC is 6.
 ==============  ===========================================================
 Cycle           Work
 ==============  ===========================================================
-0               input link (control word, lambda, decisions, six messages)
-1               eight pre-store accesses, DM store write and read, line
-                write
+0               input link (control word, lambda, decisions, six messages),
+                DM store read
+1               eight pre-store accesses, DM store write, line write, DM
+                word registered
 2               bank data select, mask substitution, CNU input register
 3               CNU stage 1: signs, two smallest magnitudes
 4               CNU stage 2: offset and sign per edge
@@ -96,23 +97,37 @@ Store         Wrapper             Banks          Depth        Address
 pre store     pfc_bank, 8 ports   n_pre_banks    m_max        base + ((n - q) mod W)
                                                               from the bank map
 DM store      pfc_ram_1r1w        1              m_max        write at seq, read at
-                                                              seq - M
+                                                              seq - M a cycle
+                                                              earlier
 post store    pfc_bank, 2 ports   3 per class    m_max / 2    seq mod (m_max / 2),
                                                               bank from directory
 D0 line       pfc_dline           1              m_max - 1    ring, delay m_max
 line          pfc_dline           1              m_max        ring, delay m_max + 1
 ============  ==================  =============  ===========  ======================
 
-The lines are rings in ``pfc_ram_1r1w`` whose word is read and overwritten
-in the same cycle, which makes the delay one more than the depth. The line
-carries the control word, both lambdas and the incoming decisions from cycle
-1 to the exit side. The post store has five classes (DM, DA, U1,
-U2 and U3), each with its own directory of m_max entries in flops. An entry
-holds a valid bit and the bank of one step index. D0 variable-to-check
+The lines are rings in ``pfc_ram_1r1w``. Each cycle a ring writes the
+pointer word and reads the word after it, which was written depth - 1
+cycles earlier, and a register behind the RAM adds the last cycle, so the
+delay is one more than the depth. The line carries the control word, both
+lambdas and the incoming decisions from cycle 1 to the exit side. The post
+store has five classes (DM, DA, U1, U2 and U3), each with its own directory
+of m_max entries in flops. An entry holds a valid bit and the bank of one
+step index. D0 variable-to-check
 messages need no store, because check t takes them from its own input link.
 
-When M equals m_max the DM read and write of a step meet on one word. The
-1R1W RAM returns the old word, which is the one the check needs.
+The platform does not define a read of the word written at the same edge
+(see ``doc/synthesis.rst``), so no store of the processor issues one. When
+M equals m_max the DM read of check t and the write of v(t) name the same
+word. The read is therefore issued from the input link, a cycle before the
+step's own write, and its word waits a cycle in a register. The write in
+that cycle belongs to the step before, which meets the read only for M = 1
+or m_max + 1, and neither is a legal code. A forwarding register would
+not do, because check t needs v(t - M), the old word, and a store one
+word deeper would break the step index, which counts modulo m_max.
+
+Every reader in the processor takes its word in the cycle after the read,
+so all of its wrappers are built with ``READ_HOLD`` 0 and keep no hold
+flops.
 
 Post store steering
 -------------------
@@ -188,25 +203,59 @@ wraps the whole core with the step, the table row and the code parameters
 as free inputs in every cycle, so the proof covers any table contents. The
 build is lanes 1, m_max 16, t_max 8 and n_pre_banks 12.
 
-The runs are ``sby -f --prefix build/formal/pfc_banks dv/formal/pfc_banks.sby``
-with the task name, and each exits non-zero unless its check passes.
-
-==========  ========  ============  ==================================  ===========
-Task        num_proc  Engine        Properties                          Result
-==========  ========  ============  ==================================  ===========
-prove       1         abc pdr       27 bank assertions (12 pre store,   proved,
-                                    15 post store), 6 CNU range,        unbounded
-                                    2 line fill
-bmc_two     2         smtbmc yices  the same for both processors        no failure
-                                                                        to depth 40
-==========  ========  ============  ==================================  ===========
-
-We checked that the proof is not vacuous with two faults. Without the drop
-rule in ``pfc_dctl``, and with post-store steering that ignores the bank
-being read, the prove task fails with a counterexample.
-
 A processor after the first takes its control word from the line of the
-one before, so its pre-store requests depend on RAM contents. The
-unbounded proof does not reach that far. The bounded task covers the first
-12 cycles in which processor 1 can access its pre store, and the concurrent
-form of the assertion runs on every bank in every simulation.
+one before, so its pre-store requests depend on RAM contents. The chain is
+therefore proved by induction over the processors, on the controller's
+guarantee (``guarantee`` in ``pfc_dec_types``). A valid control word meets
+it when:
+
+- no two enabled pre-store accesses name one bank,
+- all four entry writes are enabled unless the word carries ``conflict``,
+- the check read of edges DA to U3 is enabled exactly when the edge is not
+  substituted,
+- a substituted edge is neither stored nor bypassed, and ``sub_pos`` is
+  set only on a substituted edge.
+
+The base is the assertion in ``pfc_dec_core`` that the word into processor
+0 meets the guarantee. For the step, ``dv/formal/pfc_formal_dproc.sv``
+takes one processor alone with its input link free in every cycle. It
+assumes the guarantee of every valid input word and asserts it of every
+valid output word, beside the processor's own bank assertions. The index of
+a processor enters its logic only through the comparison with the step's
+``active`` count, and the free input gives both outcomes, so the proof at
+index 1 of 2 stands for every index. In simulation both sides are the
+concurrent assertions ``a_in_guarantee`` and ``a_out_guarantee`` of
+``pfc_dproc``, which every decoder test runs.
+
+Each run exits non-zero unless its check passes.
+
+==================  ========  =============  ==============================  ===========
+Run                 num_proc  Engine         Properties                      Result
+==================  ========  =============  ==============================  ===========
+``make formal``     1         abc pdr        27 bank assertions (12 pre      proved,
+                                             store, 15 post store), 6 CNU    unbounded
+                                             range, 4 line pointer and
+                                             fill, guarantee into
+                                             processor 0
+``make              2, one    smtbmc yices,  guarantee of the output word,   proved,
+formal-dproc``      taken     k-induction    27 bank, 6 CNU range, 4 line    unbounded
+                    alone     at depth 26    pointer and fill
+``make              2         smtbmc yices   the bank, CNU and line          no failure
+formal-deep``                                assertions of both processors   to depth 40
+==================  ========  =============  ==============================  ===========
+
+The induction depth of 26 covers the m_max + P_PROC = 22 cycles from the
+input link to the output link, so every output word in the induction trace
+entered within it. abc pdr did not finish the processor proof in ten
+minutes (frame 25, with the output guarantee still open), because it must
+learn the guarantee for every word of the line ring. ``make formal-dproc``
+took 2 minutes 7 seconds on a loaded eight-core machine, ``make formal``
+1 minute 2 seconds and ``make formal-deep`` 50 minutes.
+
+We checked that the proofs are not vacuous with faults applied to copies.
+Without the drop rule in ``pfc_dctl``, and with post-store steering that
+ignores the bank being read, the ``make formal`` task fails with a
+counterexample. With the input assumption cut to one access enable, the
+processor proof fails on a pre-store bank at step 3. With the output link
+taking its control word from one stage too early, it fails on the output
+guarantee at step 24.

@@ -73,10 +73,36 @@ in rows by the upper address bits and placed side by side for width, and
 the last column can be wider than the data.
 
 The macro output is unknown after a cycle without a read and changes on a
-write. Each wrapper therefore registers the read and the row, passes the
-macro output only in the cycle after a read, and holds the last read word
-in flops otherwise. This costs WIDTH flops and a WIDTH-bit multiplexer per
-wrapper, and keeps the read timing of the behavioral array.
+write. Both wrappers register the read and the row, and pass the macro
+output in the cycle after a read. The parameter ``READ_HOLD`` decides the
+other cycles:
+
+- With ``READ_HOLD`` 1 (the default) the wrapper holds the last read word
+  in flops, at a cost of WIDTH flops and a WIDTH-bit multiplexer.
+- With ``READ_HOLD`` 0 it keeps no hold. Its read data is valid only in
+  the cycle after a read, and simulation drives it to X in every other
+  cycle, so a reader that relies on a held word fails its tests.
+
+Every RAM of the decoder processor (pre store, post store, DM store and
+both lines) is read only in the cycle after its read and is built without
+the hold. One processor at the layout configuration (4 lanes, m_max 32,
+t_max 16) measured before and after:
+
+===========================  =========  ========  ================  ===========
+Processor RAMs               Cells      Macros    Area (um2)        WC slack
+===========================  =========  ========  ================  ===========
+with the hold (6cf154b)      23,896     61        7,617             +1,764 ps
+without the hold             21,237     61        7,208             +1,773 ps
+===========================  =========  ========  ================  ===========
+
+The pre store saves 1,272 cells, the post store 1,365 and the DM store and
+lines 854. The registers that the DM read and the lines gained (see Read
+during write) add 349 cells to the processor's own logic, and the CNU and
+VNU, whose RTL did not change, map to 483 more cells. The runs are
+``syn/synth.sh pfc_syn_dproc SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D
+PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"``. ``config.mk`` sets
+``PFC_ASAP7_LAYOUT`` only for ``pfc_top_layout``, so the define is passed
+by hand, and with it ``pfc_syn_dproc`` takes the layout configuration.
 
 Read during write
 ~~~~~~~~~~~~~~~~~
@@ -99,13 +125,29 @@ word is written at the same edge. We read the Liberty views
 The polarity of ``wmask_in`` is not given either. The wrappers drive it
 high, and the macro models take a high bit as written.
 
-We keep the old word, as the behavioral array gives it, in the wrapper and
-the macro models. Two users depend on it. ``pfc_dline`` reads and
-overwrites the same ring word in every cycle, and the DM store of
-``pfc_dproc`` meets its read and write on one word when M equals m_max.
-Both must be checked against the register file chosen for tapeout, or
-changed so that the two ports never meet on a word, as ``pfc_time``
-already does by reading one word ahead of its write.
+No unit may therefore depend on the word a same-word read returns. In
+simulation the behavioral array of ``pfc_ram_1r1w`` (outside
+``SYNTHESIS``) and the fakeregfile models return X for such a read, so a
+remaining dependence fails a test. Synthesis and the proofs read the
+behavioral array with the old word.
+
+The decoder core never issues such a read:
+
+- ``pfc_dline`` keeps its ring depth of DELAY - 1 words, writes the pointer
+  word and reads the word after it, and registers the read data to make up
+  the last cycle of the delay.
+- The DM store of ``pfc_dproc`` is read from the processor's input link, a
+  cycle before the step's own write. The write beside it belongs to the
+  step before, which names the same word only for M = 1 or m_max + 1,
+  neither of them legal (see ``doc/decoder.rst``).
+
+``pfc_time`` reads one word ahead of its write as well.
+
+We checked both directions on copies of the design. With the DM store read
+in cycle 1 beside its own step's write, as before, ``tb_pfc_dproc`` fails
+on a wrong message (run ``u_small_write_drop``, step 9). With fakeregfile
+models that return the old word, ``tb_pfc_ram`` fails on the two macro
+forms of every 1R1W shape.
 
 Macro models
 ~~~~~~~~~~~~
@@ -118,14 +160,23 @@ cycle without a read, which Verilator turns into random bits under
 ``--x-assign unique``.
 
 The unit test ``tb_pfc_ram`` (``make unit UNIT=pfc_ram``) runs each wrapper
-twice on the same random traffic, once with ``MACRO_MIN_BITS`` 1 (macro
-tiles on the models) and once with 0 (behavioral array), and compares the
-read data in every cycle after the first read. It covers 12 single-port
-and 6 1R1W shapes, including multi-row and padded tilings and
-non-power-of-two depths, and checks that each wrapper picks the expected
-tile shape. Idle stretches, back-to-back reads and same-word read and
-write on the 1R1W wrapper are each checked at least a thousand (a hundred
-for collisions) times per shape.
+in four forms on the same random traffic: macro tiles on the models
+(``MACRO_MIN_BITS`` 1) and the behavioral array (0), each with
+``READ_HOLD`` 1 and 0. Every form is checked against a reference array in
+the testbench:
+
+- In the cycle after a read, every form returns the word read.
+- In other cycles, the forms with the hold return the last word read, and
+  the forms without it must differ from that word in at least 99% of
+  those cycles.
+- After a 1R1W read of the word written at the same edge, every form must
+  return neither the old nor the new word.
+
+It covers 12 single-port and 6 1R1W shapes, including multi-row and padded
+tilings and non-power-of-two depths, and checks that each wrapper picks
+the expected tile shape. Reads, cycles without a read and same-word reads
+are each checked at least a thousand times per shape (a hundred for
+same-word reads).
 
 Hierarchy
 ---------
