@@ -5,13 +5,15 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 PFC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # SOURCES
-# The unit wrappers are read with every top but elaborate only when named.
+# The unit wrappers and layout block tops are read with every top but
+# elaborate only when named.
 export VERILOG_FILES = $(addprefix $(PFC_ROOT)/,$(shell cat $(PFC_ROOT)/rtl/pfc.f)) \
-                       $(sort $(wildcard $(PFC_ROOT)/syn/units/*.sv))
+                       $(sort $(wildcard $(PFC_ROOT)/syn/units/*.sv)) \
+                       $(sort $(wildcard $(PFC_ROOT)/syn/pnr/*.sv))
 export VERILOG_DEFINES = -D PFC_ASAP7_MACROS
-# The layout build maps every array from 512 bits up to macros, so that its
-# standard cells fit one layout run.
-ifeq ($(DESIGN_NAME),pfc_top_layout)
+# The layout build and each of its blocks map every array from 512 bits up
+# to macros, so that every block stays within one layout run.
+ifneq ($(filter pfc_top_layout pfc_pnr_%,$(DESIGN_NAME)),)
 export VERILOG_DEFINES += -D PFC_ASAP7_LAYOUT
 endif
 export SDC_FILE = $(PFC_ROOT)/syn/constraint.sdc
@@ -41,3 +43,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
 export MACRO_PLACE_HALO = 2 2
+
+# RESET TIMING
+# The false path on rst_n in the SDC is lifted once placement has buffered
+# the reset net, so that recovery and removal are timed from CTS on.
+export PRE_CTS_TCL = $(PFC_ROOT)/syn/pnr/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(PFC_ROOT)/syn/pnr/corners.tcl
