@@ -167,10 +167,33 @@ synth:
 synth-layout:
 	@syn/synth.sh pfc_top_layout SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
 
+# LAYOUT (outside CI)
+# The layout build is placed and routed block by block, each block as its own
+# top at the layout configuration, one run at a time. BLOCK picks one block and
+# PNR_STEP=synth stops after synthesis. pnr-report prints the routed results.
+PNR_BLOCKS := pfc_dec_core pfc_bist pfc_rmrx pfc_tbl pfc_sched pfc_enc pfc_rmtx pfc_dout pfc_time pfc_regs
+BLOCK ?=
+PNR_STEP ?= finish
+.PHONY: pnr pnr-report
+pnr:
+	@failed=""; for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
+	  PNR_WORK=$(abspath $(BUILD))/pnr syn/pnr/run.sh $$block $(PNR_STEP) || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr $(if $(filter synth,$(PNR_STEP)),--synth) $(or $(BLOCK),$(PNR_BLOCKS))
+
+pnr-report:
+	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr $(or $(BLOCK),$(PNR_BLOCKS))
+
 # Reset from unknown state of the make synth-layout netlist, in Icarus
-.PHONY: gate-reset
+.PHONY: gate-reset gate-scenario
 gate-reset:
 	@dv/gate/run.sh $(BUILD)/gate
+
+# One scenario of the layout build on the same netlist, checked by the model
+GATE_SCENARIO ?= small_dec_active
+gate-scenario:
+	@dv/gate/run.sh $(BUILD)/gate_scenario $(GATE_SCENARIO)
 
 # MUTANTS
 mutants:

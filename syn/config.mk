@@ -44,8 +44,13 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
 export MACRO_PLACE_HALO = 2 2
 
-# RESET TIMING
-# The false path on rst_n in the SDC is lifted once placement has buffered
-# the reset net, so that recovery and removal are timed from CTS on.
-export PRE_CTS_TCL = $(PFC_ROOT)/syn/pnr/reset_timed.tcl
+# LAYOUT HOOKS
+# The false path on rst_n in the SDC is lifted at the start of CTS, once
+# placement has buffered the reset net, so that recovery and removal are
+# timed from then on. The hold repairs may add more buffers than the
+# resizer's default limit (see syn/pnr/repair.tcl).
+export PRE_CTS_TCL = $(PFC_ROOT)/syn/pnr/cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PFC_ROOT)/syn/pnr/repair.tcl
+
+# Slack by corner and routing counts after the final report
 export POST_FINAL_REPORT_TCL = $(PFC_ROOT)/syn/pnr/corners.tcl
