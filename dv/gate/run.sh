@@ -1,15 +1,24 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-out=${1:?usage: dv/gate/run.sh OUTPUT_DIR}
+out=${1:?usage: dv/gate/run.sh OUTPUT_DIR [SCENARIO]}
+scenario=${2:-}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 top=pfc_top_layout
 work=${SYN_WORK:-$root/build/syn}
 netlist=$work/results/asap7/$top/base/1_2_yosys.v
 limit=${GATE_TIMEOUT:-3600}
+if [[ -n $scenario ]]; then
+  check=gate-scenario
+  tb=tb_pfc_gate_scenario
+  case_dir=$root/dv/tests/cases/$scenario
+else
+  check=gate-reset
+  tb=tb_pfc_gate_reset
+fi
 
 fail() {
-  echo "gate-reset: FAIL: $*"
+  echo "$check: FAIL: $*"
   exit 1
 }
 
@@ -22,18 +31,28 @@ for model in "${models[@]}"; do
   [[ -s $model ]] || fail "missing cell model $model"
 done
 command -v iverilog > /dev/null || fail "iverilog not found"
+plusargs=()
+if [[ -n $scenario ]]; then
+  [[ -s $case_dir/host.txt ]] || fail "no scenario folder $case_dir"
+  build=$(awk -v name="$scenario" '$1 == name { print $2 }' "$root/dv/tests/scenarios.txt")
+  [[ $build == 4,2,32,16 ]] || fail "$scenario is not a scenario of the layout build 4,2,32,16"
+  if [[ -f $case_dir/args ]]; then
+    read -r -a plusargs < "$case_dir/args" || true
+  fi
+  plusargs+=("+SCENARIO=$case_dir" "+TRACE=$out/trace.txt")
+fi
 
-echo "gate-reset: netlist $netlist ($(date -u -r "$netlist" '+%F %T UTC'))"
+echo "$check: netlist $netlist ($(date -u -r "$netlist" '+%F %T UTC'))"
 newer=$(find "$root/rtl" -name '*.sv' -newer "$netlist" | wc -l)
 if ((newer > 0)); then
-  echo "gate-reset: warning: $newer RTL files are newer than the netlist"
+  echo "$check: warning: $newer RTL files are newer than the netlist"
 fi
 
 # BUILD
 mkdir -p "$out"
 start=$SECONDS
-iverilog -g2012 -o "$out/sim" -s tb_pfc_gate_reset \
-  "$root/dv/gate/tb_pfc_gate_reset.sv" "$root"/dv/macros/*.sv "${models[@]}" "$netlist" \
+iverilog -g2012 -o "$out/sim" -s "$tb" \
+  "$root/dv/gate/$tb.sv" "$root"/dv/macros/*.sv "${models[@]}" "$netlist" \
   > "$out/build.log" 2>&1 || { tail -20 "$out/build.log"; fail "iverilog build, see $out/build.log"; }
 # Icarus cannot use the conditional edge paths of the flop models. They are
 # delays, which a zero-delay run ignores, so only those messages are allowed.
@@ -41,19 +60,28 @@ if grep -v "sorry: ifnone with an edge-sensitive path is not supported" "$out/bu
   cat "$out/build.log"
   fail "unexpected iverilog messages, see $out/build.log"
 fi
-echo "gate-reset: built in $((SECONDS - start)) s"
+echo "$check: built in $((SECONDS - start)) s"
 
 # RUN
 # A run that times out or ends without its verdict line fails.
 start=$SECONDS
 rc=0
-timeout "$limit" vvp -n "$out/sim" > "$out/run.log" 2>&1 || rc=$?
+timeout "$limit" vvp -n "$out/sim" "${plusargs[@]}" > "$out/run.log" 2>&1 || rc=$?
 elapsed=$((SECONDS - start))
 grep -E "^(X |ERROR|cycles|samples|data|  |first|ID|BUILD0|LAT_|CTRL|PASS|FAIL)" "$out/run.log" | head -60 || true
 ((rc != 124)) || fail "simulation timed out after $limit s"
 ((rc == 0)) || fail "simulation exited with $rc after $elapsed s, see $out/run.log"
-if ! grep -q "^PASS tb_pfc_gate_reset" "$out/run.log"; then
-  grep "^gate_reset " "$root/dv/tests/known_issues.txt" | sed 's/^gate_reset /gate-reset: known issue: /' || true
+known=${check/-/_}
+if ! grep -q "^PASS $tb" "$out/run.log"; then
+  grep "^$known " "$root/dv/tests/known_issues.txt" | sed "s/^$known /$check: known issue: /" || true
   fail "after $elapsed s, see $out/run.log"
 fi
-echo "gate-reset: passed in $elapsed s"
+echo "$check: simulation passed in $elapsed s"
+
+# MODEL CHECK
+if [[ -n $scenario ]]; then
+  python3 "$root/dv/gate/check_gate_trace.py" "$case_dir" "$out/trace.txt" --cfg 4,2,32,16 \
+    > "$out/check.log" 2>&1 || { tail -5 "$out/check.log"; fail "trace check, see $out/check.log"; }
+  cat "$out/check.log"
+fi
+echo "$check: passed"
