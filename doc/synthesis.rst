@@ -24,6 +24,9 @@ The files in ``syn/`` are:
 - ``canonicalize.tcl`` and ``merge_modules.py``, which merge identical
   module copies after elaboration (see Hierarchy).
 - ``unit_cells.py``, which sums the hierarchical cell report by unit.
+- ``pnr/``, the layout block tops, the flow hooks (``cts.tcl``,
+  ``repair.tcl``, ``corners.tcl``), ``run.sh`` and ``report.py`` (see
+  Layout).
 - ``units/``, synthesis tops for ``pfc_dproc`` and ``pfc_dctl``. They only
   fix the control word and link types the way ``pfc_dec_core`` does, because
   these two units leave their type parameters at ``logic``. Verilator cannot
@@ -160,17 +163,25 @@ Constraint             Value      Applies to
 Clock period           3003 ps    ``clk``
 Input delay, max       600.6 ps   every input except ``clk`` (20% of the
                                   period)
-Input delay, min       60 ps      every input except ``clk``
-Output delay, max      600.6 ps   every output
+Input delay, min       60.1 ps    every input except ``clk`` (2%)
+Output delay, max      600.6 ps   every output (20%)
 Output delay, min      0 ps       every output
 Driving cell           BUFx2      every input except ``clk``
 Output load            4 fF       every output
-False path             from       ``rst_n``
+False path             from       ``rst_n``, up to placement only
 =====================  =========  =========================================
 
+Port delays are fractions of the period, so a layout block's ports are
+budgeted as the top's are.
+
 ``rst_n`` is asserted asynchronously and released by a synchronizer outside
-the block. Its net stays unbuffered until the reset tree is built, so it is
-excluded from timing. This is the only timing exception.
+the block. Its net stays unbuffered through synthesis and placement, so its
+recovery and removal are excluded from timing until then. At the start of
+CTS, ``syn/pnr/cts.tcl`` removes the false path, after the placement
+resizer has buffered the net like any other, and every later repair and
+report times recovery and removal from ``rst_n`` with its port delays. This
+is the only timing exception. The post-synthesis figures below are
+therefore without reset timing.
 
 
 Results
@@ -198,6 +209,15 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - Run time
      - Peak memory
      - Command
+   * - ``pfc_top_layout``
+     - main at 6cf154b (RAM wrappers with the ``READ_HOLD`` parameter,
+       every hold kept)
+     - 161,246 (144)
+     - 33,312
+     - -935.2
+     - 34 min 46 s
+     - 0.71 GB
+     - ``make synth-layout``
    * - ``pfc_top_layout``
      - main at 2c2a0fb (registered descriptor head, registered info TREADY
        and coded-out port, smaller completion queues)
@@ -471,12 +491,173 @@ descriptor take (-289.4 ps), and one each in the input RAM write enable,
 an event flag of ``pfc_rmrx_issue`` and the completion backlog
 (-39.8 ps).
 
+Layout
+------
+
+The layout build (4 lanes, 2 processors, m_max 32, t_max 16) is placed and
+routed unit by unit, because at 161,246 cells (``make synth-layout`` at
+6cf154b) it is well past what one routed run takes on our machines. Each block is its own top
+(``DESIGN_NAME``) with the layout configuration, and every block is run
+from the same ``config.mk`` and ``constraint.sdc`` as synthesis. The
+block tops in ``syn/pnr/`` hold one instance of their unit with
+``PFC_CFG_PNR`` and the unit's own ports, and nothing else. Every block is
+read with ``PFC_ASAP7_LAYOUT``, so arrays from 512 bits go to macros
+exactly as in ``make synth-layout``.
+
+===================  =====================  ================================
+Block                Top                    Contents
+===================  =====================  ================================
+``pfc_dec_core``     ``pfc_pnr_dec_core``   descriptor head, ``pfc_dctl``
+                                            and both processors
+``pfc_bist``         ``pfc_pnr_bist``       noise generator, PRBS, CRC-32,
+                                            loopback
+``pfc_rmrx``         ``pfc_pnr_rmrx``       LLR input
+``pfc_tbl``          ``pfc_pnr_tbl``        code tables and reader copies
+``pfc_sched``        ``pfc_pnr_sched``      descriptor and completion queues
+``pfc_enc``          ``pfc_pnr_enc``        encoder
+``pfc_rmtx``         ``pfc_pnr_rmtx``       puncturer and packer
+``pfc_dout``         ``pfc_pnr_dout``       decoded output and its FIFO
+``pfc_time``         ``pfc_pnr_time``       marker and tag time line
+``pfc_regs``         ``pfc_pnr_regs``       AXI4-Lite registers
+===================  =====================  ================================
+
+The only logic of ``pfc_top`` outside its units, the OR of the five event
+vectors into ``pfc_regs``, is in no block.
+
+Block constraints
+~~~~~~~~~~~~~~~~~
+
+Each block takes the port delays of the Constraints table on all of its
+ports, with separate minimum and maximum values. A port between two units
+is therefore assumed to be driven by 20% of the period and to be needed
+20% before the next edge. This holds where the sending unit drives the port
+from a flop or a short cone. A combinational path that runs through two
+units is longer than the two budgets and is timed only in the whole build
+of ``make synth-layout``, without wires.
+
+``rst_n`` follows the rule of the Constraints section. The SDC false path
+holds through floorplan and placement, ``syn/pnr/cts.tcl`` removes it at
+the start of CTS, and the CTS and global-route repairs and the final
+report time recovery and removal on the buffered reset net.
+
+Hold repair needs a buffer on nearly every macro data pin at BC, because
+the fakeregfile and fakeram hold is 50 ps. In a block that is mostly
+macros this exceeds the resizer's default limit of 20% added buffers, so
+``syn/pnr/repair.tcl`` lifts the limit for the two timing repairs.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+``make pnr BLOCK=pfc_time`` runs one block through the whole flow, from a
+clean work folder under ``build/pnr``. ``make pnr`` runs every block, one
+at a time, starting with ``pfc_dec_core``. ``PNR_STEP=synth`` stops after
+synthesis and prints the cell count. A block above 55,000 standard cells
+stops there and fails.
+
+``syn/pnr/report.py`` (``make pnr-report``, and at the end of every run)
+reads each block's reports and prints one line per block:
+
+- standard cells and macros after synthesis
+- worst setup and hold slack at WC and BC after route, from
+  ``reports/.../6_corners.rpt``, which ``syn/pnr/corners.tcl`` writes at
+  the end of the flow with the extracted parasitics
+- design area and utilization from the final report
+- the router's DRC count after the last iteration, and nets left without
+  wires
+- run time, the sum of every step, and the peak memory of any step
+
+It fails when a report or a section of one is missing, on negative slack,
+a DRC violation or an unrouted net, when placed and synthesized macro
+counts differ, and above 55,000 cells. The recovery and removal slack of
+``rst_n`` at WC is printed below its block.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Cells are standard cells after synthesis, with macros apart, from
+``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b. The
+routed figures are from ``make pnr BLOCK=<block>``, read by
+``make pnr-report``. Slack is the worst over every path of the block at
+each corner after route, with the parasitics extracted by the flow. Run
+time is the sum of the flow steps, on a machine shared with a full
+synthesis and other jobs (load average near 30 on 8 cores), and peak
+memory is that of the largest step (detailed routing).
+
+================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
+Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Util.  Run time  Peak mem
+================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
+``pfc_dec_core``  45,908  120     not run
+``pfc_bist``      43,543  0       not run
+``pfc_rmrx``      28,567  1       not run
+``pfc_tbl``       4,107   16      not run
+``pfc_sched``     19,615  2       not run
+``pfc_enc``       2,628   0       not run
+``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0    34%    29 min    2.4 GB
+``pfc_dout``      5,678   1       not run
+``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0    33%    25 min    2.6 GB
+``pfc_regs``      7,732   0       not run
+================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
+
+Slack is in picoseconds. Both routed blocks have every net routed. In both,
+the worst setup and hold paths at WC are the recovery and removal checks
+from ``rst_n``, which confirms that the reset is timed after placement.
+``pfc_time`` needed 208 hold buffers at CTS, with its worst hold
+endpoints on the data pins of its two fakeregfile tiles, which exceeded
+the resizer's default limit. Both runs were resumed once after a stop (``pfc_time``
+from floorplan after the hold-buffer limit was lifted, ``pfc_rmtx`` at
+detailed routing after it was stopped to keep memory free for the full
+synthesis), and the run time counts each step once.
+
+The other blocks have not been placed and routed yet. Those above 10,000
+cells had to wait for the end of the full synthesis on the shared machine,
+and the smaller ones were not started once the large blocks began, because
+two layout runs never share a machine. Every block is within the
+55,000-cell limit. Together the blocks are 159,019 cells, against 161,246
+for the whole layout build, whose hierarchy is kept differently.
+
+Gate level
+~~~~~~~~~~
+
+Both gate-level checks run the netlist of ``make synth-layout`` in Icarus
+with the ASAP7 RVT cell models and the macro models of ``dv/macros``:
+
+- ``make gate-reset`` starts from X and checks that every control output
+  is known after reset.
+- ``make gate-scenario`` runs one scenario of the layout build
+  (``GATE_SCENARIO``, by default ``small_dec_active``, with encoder
+  traffic looped back through the modem into the decoder) and checks its
+  trace with ``dv/gate/check_gate_trace.py``, which is the checker of
+  ``dv/model/check_trace.py`` without the encoder probe. Synthesis removes
+  the tail, term and fresh flags of the encoder output, which nothing
+  downstream reads, so the netlist has no probe. The coded stream is
+  still checked bit for bit at its port. The check also fails a trace
+  that lacks coded or decoded beats or any information beat.
+
+The testbench drives the netlist 0.5 ns after its own edge and clocks it
+0.1 ns late, so that the cycle numbers of the trace are those of the RTL
+testbench. Planned sink stalls (``sink.txt``) are not supported.
+
+On the netlist of 6cf154b (161,246 cells, 144 macros, built in 34 min 46 s
+under load), ``make gate-scenario`` builds in 226 s and fails after 504 s
+at cycle 1418 of about 2,700. Up to cycle 1417 its trace matches the RTL
+trace of the same scenario line for line (492 host, information and coded
+lines, 8 coded beats). At cycle 1410, the cycle after the first decoder
+descriptor head is valid, ``dec_head_lost`` from ``pfc_rmrx`` to
+``pfc_sched`` goes X. The LLR window of ``pfc_rmrx_buf`` is empty
+(count 0) and its data flops, which are not reset, are still X. The
+decoder queue level follows, and the next descriptor push gets an X
+response. Whether this is X pessimism of the netlist or a decision that
+reads window words beyond the count is not settled. ``make gate-reset``
+was not run on this netlist.
+
 Known issues
 ------------
 
-- The layout build at 2c2a0fb misses 333 MHz by 462.9 ps. Every failing
-  endpoint starts at the window count of ``pfc_rmrx_buf`` and passes the
-  decision stage of ``pfc_rmrx`` (see Failing paths).
+- The layout build at 6cf154b misses 333 MHz by 935.2 ps after synthesis.
+  The worst path runs from the window count of ``pfc_rmrx_buf`` to the
+  no-descriptor count of ``pfc_rmrx_bind``, as at 2c2a0fb (-462.9 ps),
+  where every failing endpoint started at that window count (see Failing
+  paths).
 - The full build at 9adbc25 misses 333 MHz by 2,880.7 ps on the
   descriptor-head family, which the registered descriptor head removes in
   the layout build. The full build has not been run since. Its time line
@@ -489,7 +670,13 @@ Known issues
   moved by 315 ps.
 - The timing report of the default build needs 12 GB, more than the
   8 GB budgeted for a full run on a shared machine.
-- The layout build is 162,668 cells against a budget of 60,000.
+- The layout build is 161,246 cells, past what one routed run takes, so
+  it is placed and routed block by block. The largest block,
+  ``pfc_dec_core``, is 45,908 cells.
+- ``make gate-scenario`` fails at cycle 1418 on an X from
+  ``dec_head_lost`` (see Gate level).
+- A path that runs through two layout blocks is timed only after
+  synthesis, in the whole layout build (see Layout).
 - The default build keeps the 17 reader copies of the code tables in flops
   (281,000 cells), because each is below the 4,097-bit macro threshold.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
@@ -504,7 +691,10 @@ Known issues
 Not run
 -------
 
-- Placement, routing and timing with parasitics, for any top.
+- Placement and routing of ``pfc_dec_core``, ``pfc_bist``, ``pfc_rmrx``,
+  ``pfc_tbl``, ``pfc_sched``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs``.
+  Only ``pfc_time`` and ``pfc_rmtx`` have been routed (see Layout).
+- ``make gate-reset`` on the netlist of 6cf154b.
 - The full build with the registered descriptor head. The last full run is
   at 9adbc25, before that change.
 - A complete ``make synth`` with the present ``timing.tcl``. Its timing
