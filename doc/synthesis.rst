@@ -496,9 +496,9 @@ Layout
 
 The layout build (4 lanes, 2 processors, m_max 32, t_max 16) is placed and
 routed unit by unit, because at 161,246 cells (``make synth-layout`` at
-6cf154b) it is well past what one routed run takes on our machines. Each block is its own top
-(``DESIGN_NAME``) with the layout configuration, and every block is run
-from the same ``config.mk`` and ``constraint.sdc`` as synthesis. The
+6cf154b) it is well past what one routed run takes on our machines. Each
+block is its own top (``DESIGN_NAME``) with the layout configuration, and
+every block is run from the same ``config.mk`` and ``constraint.sdc`` as synthesis. The
 block tops in ``syn/pnr/`` hold one instance of their unit with
 ``PFC_CFG_PNR`` and the unit's own ports, and nothing else. Every block is
 read with ``PFC_ASAP7_LAYOUT``, so arrays from 512 bits go to macros
@@ -507,8 +507,8 @@ exactly as in ``make synth-layout``.
 ===================  =====================  ================================
 Block                Top                    Contents
 ===================  =====================  ================================
-``pfc_dec_core``     ``pfc_pnr_dec_core``   descriptor head, ``pfc_dctl``
-                                            and both processors
+``pfc_dec_core``     ``pfc_pnr_dec_core``   head stages, ``pfc_dctl`` and
+                                            both processors
 ``pfc_bist``         ``pfc_pnr_bist``       noise generator, PRBS, CRC-32,
                                             loopback
 ``pfc_rmrx``         ``pfc_pnr_rmrx``       LLR input
@@ -540,9 +540,10 @@ holds through floorplan and placement, ``syn/pnr/cts.tcl`` removes it at
 the start of CTS, and the CTS and global-route repairs and the final
 report time recovery and removal on the buffered reset net.
 
-Hold repair needs a buffer on nearly every macro data pin at BC, because
-the fakeregfile and fakeram hold is 50 ps. In a block that is mostly
-macros this exceeds the resizer's default limit of 20% added buffers, so
+Hold repair puts buffers on the macro data pins at BC, because the
+fakeregfile and fakeram hold of 50 ps is longer than the clock-to-output
+delay of the flops that drive them. In a block that is mostly macros this
+exceeds the resizer's default limit of 20% added buffers, so
 ``syn/pnr/repair.tcl`` lifts the limit for the two timing repairs.
 
 Running the layout
