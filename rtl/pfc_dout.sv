@@ -459,6 +459,7 @@ module pfc_dout #(
       .write_sof   (write_data && s3_ctx.first),
       .write_err   (write_close || (data_last && event_flags.short_frame)),
       .write_last  (write_close || data_last),
+      .write_close (write_close),
       .write_wait  (write_data ? s3_wait : '0),
       .write_tag   (event_tag),
       .held        (fifo_held),

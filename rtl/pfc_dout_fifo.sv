@@ -17,6 +17,7 @@ module pfc_dout_fifo #(
     input logic write_sof,
     input logic write_err,
     input logic write_last,
+    input logic write_close,  // closing beat, no decoded step
     input logic [pfc_pkg::WAIT_W-1:0] write_wait,
     input logic [pfc_pkg::TAG_W-1:0] write_tag,
     output logic [LEVEL_W-1:0] held,  // written and not taken before this cycle
@@ -36,7 +37,8 @@ module pfc_dout_fifo #(
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
   localparam int unsigned STAMP_W = 32;
   localparam int unsigned PORT_ENTRIES = 3;  // output register and two skid entries
-  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+  localparam logic [WAIT_W-1:0] WAIT_CLOSE = '1;  // marks a closing beat
+  localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_CLOSE - WAIT_W'(1);
 
   typedef struct packed {
     logic [CFG.lanes-1:0] data;
@@ -44,6 +46,7 @@ module pfc_dout_fifo #(
     logic                 sof;
     logic                 err;
     logic                 last;
+    logic                 close;
     logic [TAG_W-1:0]     tag;
     logic [STAMP_W-1:0]   due;     // load cycle at which the wait field is zero
   } entry_t;
@@ -78,6 +81,7 @@ module pfc_dout_fifo #(
     write_entry.sof = write_sof;
     write_entry.err = write_err;
     write_entry.last = write_last;
+    write_entry.close = write_close;
     write_entry.tag = write_tag;
     write_entry.due = cycle_q + STAMP_W'(pfc_pkg::D_OUT - 1) - STAMP_W'(write_wait);
   end
@@ -142,9 +146,11 @@ module pfc_dout_fifo #(
   assign load_out = out_free && (skid_valid_q[0] || read_pending_q);
   assign load_entry = skid_valid_q[0] ? skid_q[0] : read_entry;
 
-  // The wait is fixed here, when the beat is first offered.
+  // The wait is fixed here, when the beat is first offered. A data beat
+  // saturates one below all ones, which a closing beat keeps for itself.
   assign elapsed = cycle_q - load_entry.due;
-  assign wait_field = (elapsed > STAMP_W'(WAIT_MAX)) ? WAIT_MAX : WAIT_W'(elapsed);
+  assign wait_field = ((elapsed > STAMP_W'(WAIT_MAX)) ? WAIT_MAX : WAIT_W'(elapsed))
+      | {WAIT_W{load_entry.close}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,6 +233,11 @@ module pfc_dout_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       !out_free && read_pending_q |-> !skid_valid_q[1])
   else $error("pfc_dout_fifo: read data with no free port entry");
+
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      write && write_close |-> write_last && write_err && write_data == '0 && !write_sof && !write_marker)
+  else $error("pfc_dout_fifo: closing beat with data or without TLAST and err");
 
   a_skid_order :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q[1] |-> skid_valid_q[0])

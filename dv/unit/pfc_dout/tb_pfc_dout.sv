@@ -20,6 +20,8 @@ module tb_pfc_dout;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned HISTORY = 4096;
   localparam int STALLS[3] = '{1, 10, 100};
+  localparam int WAIT_CLOSE = (1 << WAIT_W) - 1;  // a closing beat's wait
+  localparam int WAIT_DATA_MAX = WAIT_CLOSE - 1;
 
   typedef pfc_types#(CFG)::ctx_t ctx_t;
   typedef pfc_types#(CFG)::lane_bits_t lane_bits_t;
@@ -383,7 +385,10 @@ module tb_pfc_dout;
         it.ctx.tail = (j >= length);
         it.ctx.term = term;
         it.marker = ($urandom_range(4) == 0);
-        it.wait_cycles = ($urandom_range(3) == 0) ? $urandom_range(20) : 0;
+        // A few waits near the top of the field reach the data saturation
+        if ($urandom_range(3) != 0) it.wait_cycles = 0;
+        else if ($urandom_range(15) == 0) it.wait_cycles = 4080 + $urandom_range(15);
+        else it.wait_cycles = $urandom_range(20);
         it.hard_u = dec_u[run_t];
         it.hard_v = dec_v[run_t];
         it.chan_u = u ^ LANES'($urandom_range(3) == 0 ? $urandom : 0);
@@ -435,6 +440,7 @@ module tb_pfc_dout;
   int offered_since;
   int got_beats;
   int got_overflow;
+  int saturated;  // data beats offered with the wait field saturated
   int overflow_now;  // first dropped steps the model writes in this cycle
   longint exp_corrected_total;
   longint got_corrected_total;
@@ -585,10 +591,11 @@ module tb_pfc_dout;
           int wait_exp;
           b = beats_exp.pop_front();
           wait_exp = b.wait_cycles + offered_since - b.nominal;
-          if (wait_exp > 4095) wait_exp = 4095;
+          if (wait_exp > WAIT_DATA_MAX) wait_exp = WAIT_DATA_MAX;
+          if (b.close) wait_exp = WAIT_CLOSE;
+          else if (wait_exp == WAIT_DATA_MAX) saturated++;
           if (m_dec_tdata != b.data || m_dec_tlast != b.last || m_dec_tuser[2:0] != {b.err, b.sof, b.marker} ||
-              m_dec_tuser[30:15] != TAG_W'(b.tag) ||
-              (!b.close && m_dec_tuser[14:3] != WAIT_W'(wait_exp))) begin
+              m_dec_tuser[30:15] != TAG_W'(b.tag) || m_dec_tuser[14:3] != WAIT_W'(wait_exp)) begin
             error($sformatf("beat %0d: expected %s data %h last %0d err/sof/mrk %b%b%b wait %0d tag %h, got data %h last %0d user %b/%0d/%h",
                             got_beats, b.close ? "close" : "data", b.data, b.last, b.err, b.sof,
                             b.marker, wait_exp, b.tag, m_dec_tdata, m_dec_tlast, m_dec_tuser[2:0],
@@ -776,6 +783,7 @@ module tb_pfc_dout;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    saturated = 0;
     sink_pct = 100;
     stall_len = 0;
     item_ptr = 0;
@@ -810,6 +818,8 @@ module tb_pfc_dout;
     run_reset_scenario("soft_reset", 1'b0);
     run_reset_scenario("hard_reset", 1'b1);
 
+    if (saturated == 0) error("no data beat reached the wait saturation");
+    $display("%0d data beats with a saturated wait", saturated);
     if (errors != 0) $fatal(1, "tb_pfc_dout: seed %0d, %0d errors", seed, errors);
     $display("PASS tb_pfc_dout");
     $finish;
