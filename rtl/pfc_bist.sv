@@ -86,7 +86,8 @@ module pfc_bist #(
   localparam int unsigned LLR_BEAT_W = SAMPLES * pfc_pkg::LLR_W;
   localparam int unsigned DEC_SOF = 1;
   localparam int unsigned DEC_ERR = 2;
-  localparam int unsigned DEC_TAG_LSB = 3 + pfc_pkg::WAIT_W;
+  localparam int unsigned DEC_WAIT_LSB = 3;
+  localparam int unsigned DEC_TAG_LSB = DEC_WAIT_LSB + pfc_pkg::WAIT_W;
   localparam int unsigned CRC_INFO = 0;
   localparam int unsigned CRC_CODED = 1;
   localparam int unsigned CRC_LLR = 2;
@@ -281,6 +282,7 @@ module pfc_bist #(
       .beat_sof(m_dec_tuser[DEC_SOF]),
       .beat_err(m_dec_tuser[DEC_ERR]),
       .beat_last(m_dec_tlast),
+      .beat_wait(m_dec_tuser[DEC_WAIT_LSB+:pfc_pkg::WAIT_W]),
       .beat_tag(m_dec_tuser[DEC_TAG_LSB+:pfc_pkg::TAG_W]),
       .bits_count(chk_bits),
       .errors_count(chk_errors),

@@ -13,12 +13,13 @@ module pfc_prbs_chk #(
     input logic        clear,
 
     // Decoded beat at its handshake
-    input logic                      beat_valid,
-    input logic [     CFG.lanes-1:0] beat_data,
-    input logic                      beat_sof,
-    input logic                      beat_err,
-    input logic                      beat_last,
-    input logic [pfc_pkg::TAG_W-1:0] beat_tag,
+    input logic                       beat_valid,
+    input logic [      CFG.lanes-1:0] beat_data,
+    input logic                       beat_sof,
+    input logic                       beat_err,
+    input logic                       beat_last,
+    input logic [pfc_pkg::WAIT_W-1:0] beat_wait,
+    input logic [ pfc_pkg::TAG_W-1:0] beat_tag,
 
     // Live counts
     output logic [47:0] bits_count,
@@ -37,6 +38,7 @@ module pfc_prbs_chk #(
   logic capture_sof;
   logic capture_err;
   logic capture_last;
+  logic capture_close;  // closing beat, no decoded step
   logic [pfc_pkg::TAG_W-1:0] capture_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,15 +48,17 @@ module pfc_prbs_chk #(
       capture_sof   <= 1'b0;
       capture_err   <= 1'b0;
       capture_last  <= 1'b0;
+      capture_close <= 1'b0;
       capture_tag   <= '0;
     end else begin
       capture_valid <= beat_valid && enable;
       if (beat_valid) begin
-        capture_data <= beat_data;
-        capture_sof  <= beat_sof;
-        capture_err  <= beat_err;
-        capture_last <= beat_last;
-        capture_tag  <= beat_tag;
+        capture_data  <= beat_data;
+        capture_sof   <= beat_sof;
+        capture_err   <= beat_err;
+        capture_last  <= beat_last;
+        capture_close <= beat_err && (&beat_wait);
+        capture_tag   <= beat_tag;
       end
     end
   end
@@ -109,8 +113,8 @@ module pfc_prbs_chk #(
       compare_start <= framed && capture_sof;
       compare_end   <= framed && capture_last;
       compare_err   <= framed && capture_err;
-      compare_taken <= framed && !capture_err;
-      compare_diff  <= (framed && !capture_err) ? capture_data ^ expected : '0;
+      compare_taken <= framed && !capture_close;
+      compare_diff  <= (framed && !capture_close) ? capture_data ^ expected : '0;
     end
   end
 

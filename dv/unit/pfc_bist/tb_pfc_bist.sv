@@ -17,6 +17,7 @@ module tb_pfc_bist;
   localparam int SAMPLES = 2 * LANES;
   localparam int USER_W = pfc_pkg::PK_USER_W;
   localparam int DEC_USER_W = pfc_pkg::DEC_USER_W;
+  localparam int WAIT_W = pfc_pkg::WAIT_W;
   localparam int LLR_BEAT_W = SAMPLES * pfc_pkg::LLR_W;
   localparam int NUM_WIDTHS = 9;
   localparam int CRC_WIDTHS[NUM_WIDTHS] = '{1, 2, 4, 8, 12, 32, 48, 64, 384};
@@ -25,6 +26,7 @@ module tb_pfc_bist;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   errors = 0;
+  int   all_compared_err_steps = 0;
 
   always #5 clk = !clk;
 
@@ -449,6 +451,8 @@ module tb_pfc_bist;
     longint expect_errors = 0;
     longint expect_frames = 0;
     int frames = 0;
+    int compared_err_steps = 0;  // err beats that are not closing beats
+    bit close_next = 1'b0;
 
     if (prbs_cases.size() == 0) load_prbs_cases();
     @(negedge clk);
@@ -521,14 +525,36 @@ module tb_pfc_bist;
     tx_info_tready = 1'b0;
     if (s_info_tready) fail("information in ready in PRBS mode");
 
-    // Checker: the same frames with flipped bits, an early close and a frame cut by a new sof
+    // Checker: the same frames with flipped bits, early closes and a frame cut by a new sof
+    // A frame closed early ends either on its last data step, which is still
+    // compared, or on a closing beat (err and wait all ones), which is not.
     foreach (beats[index]) begin
       dec_beat_t beat = beats[index];
       logic [LANES-1:0] flip = '0;
+      logic [WAIT_W-1:0] wait_field = '0;
+      bit closing;
+      bit compared;
       int frame_bad = 0;
       if ($urandom_range(5) == 0) flip[$urandom_range(LANES-1)] = 1'b1;
       if ($urandom_range(9) == 0) flip = flip | LANES'($urandom);
-      if (beat.last && $urandom_range(6) == 0) beat.err = 1'b1;
+      if (beat.last && $urandom_range(2) == 0) beat.err = 1'b1;
+      case ($urandom_range(7))
+        0: wait_field = '1;
+        1: wait_field = '1 - WAIT_W'(1);
+        2: wait_field = WAIT_W'($urandom);
+        default: wait_field = '0;
+      endcase
+      if (beat.err) begin
+        close_next = !close_next;
+        if (close_next) begin
+          wait_field = '1;
+          flip = beat.data;
+        end else if (wait_field == '1) begin
+          wait_field = '1 - WAIT_W'(1);
+        end
+      end
+      closing = beat.err && (wait_field == '1);
+      compared = !closing;
       beat.data ^= flip;
       @(negedge clk);
       if (beat.sof) prbs_seed = frame_seed.pop_front();
@@ -537,6 +563,7 @@ module tb_pfc_bist;
       m_dec_tuser = '0;
       m_dec_tuser[1] = beat.sof;
       m_dec_tuser[2] = beat.err;
+      m_dec_tuser[3+:WAIT_W] = wait_field;
       m_dec_tuser[15+:16] = beat.tag;
       m_dec_tlast = beat.last;
       m_dec_tready = 1'b0;
@@ -546,11 +573,12 @@ module tb_pfc_bist;
       end
       @(posedge clk);
       dec_crc = crc_bits(dec_crc, 1024'(beat.data), LANES);
-      if (!beat.err) begin
+      if (compared) begin
         expect_bits += LANES;
         expect_errors += $countones(flip);
+        compared_err_steps += int'(beat.err);
       end
-      beats[index].err = beat.err || (!beat.err && flip != 0);
+      beats[index].err = beat.err || (compared && flip != 0);
       if (beat.last) begin
         for (int back = index; back >= 0; back--) begin
           if (beats[back].err) frame_bad = 1;
@@ -592,8 +620,9 @@ module tb_pfc_bist;
            "crc info %h dec %h, expected %h %h", snap_crc[0], snap_crc[3], ~info_crc, ~dec_crc));
     end
     $display(
-        "source and checker, PRBS select %0d: %0d frames, %0d bits, %0d errors, %0d bad frames",
-        sel, frames, expect_bits, expect_errors, expect_frames);
+        "source and checker, PRBS select %0d: %0d frames, %0d bits, %0d errors, %0d bad frames, %0d err steps compared",
+        sel, frames, expect_bits, expect_errors, expect_frames, compared_err_steps);
+    all_compared_err_steps += compared_err_steps;
   endtask
 
   // Statistics see a beat at the third edge after it
@@ -777,6 +806,7 @@ module tb_pfc_bist;
     test_prbs_step();
     test_loopback_arithmetic();
     for (int sel = 0; sel < 4; sel++) test_source_and_checker(sel);
+    if (all_compared_err_steps == 0) fail("no err beat of a frame closed early was compared");
     test_snapshot_timing();
     test_checker_reset_edge();
     test_block_loopback();
