@@ -54,6 +54,7 @@ TAKE_DELAY = 3
 D_LB = 2
 COUNT_MAX = (1 << 48) - 1
 LLR_MAX = 31
+WAIT_CLOSE = 0xFFF  # decoded wait field of a closing beat
 
 # x^n + x^m + 1 by PRBS_SEL
 PRBS = {0: (7, 6), 1: (15, 14), 2: (23, 18), 3: (31, 28)}
@@ -111,6 +112,8 @@ class Checker:
         self.words = []
         self.index = 0
         self.errored = False
+        self.closing_beats = 0  # skipped in open frames
+        self.err_steps = 0      # last steps of frames closed early, compared
 
     def close(self):
         self.open = False
@@ -120,7 +123,7 @@ class Checker:
             self.words = step_words(self.select, self.seed, self.tag, self.lanes, 2 * index + 64)
         return self.words[index]
 
-    def beat(self, select, seed, tdata, tag, sof, err, tlast):
+    def beat(self, select, seed, tdata, tag, sof, err, tlast, wait):
         bits = errors = frames = 0
         if sof:
             self.open = True
@@ -132,7 +135,10 @@ class Checker:
             return 0, 0, 0
         if err:
             self.errored = True
+        if err and wait == WAIT_CLOSE:
+            self.closing_beats += 1
         else:
+            self.err_steps += int(err)
             difference = bin((tdata ^ self.expected(self.index)) & ((1 << self.lanes) - 1)).count("1")
             bits, errors = self.lanes, difference
             if difference:

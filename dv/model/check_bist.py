@@ -209,7 +209,8 @@ class BistChecker(ct.Checker):
             return
         was_open = self.prbs.open
         bits, errors, frames = self.prbs.beat(self.config[bm.BIST_CTRL] >> 8 & 3, self.config[bm.BIST_PRBS_SEED],
-                                              tdata, tuser >> 15 & 0xFFFF, tuser >> 1 & 1, tuser >> 2 & 1, tlast)
+                                              tdata, tuser >> 15 & 0xFFFF, tuser >> 1 & 1, tuser >> 2 & 1, tlast,
+                                              tuser >> 3 & 0xFFF)
         if was_open != self.prbs.open:
             self.prbs_changed = cycle
         for kind, value in (("bits", bits), ("errs", errors), ("frames", frames)):
@@ -275,7 +276,8 @@ class BistChecker(ct.Checker):
         frames = final[bm.BIST_CHK_FRAMES_LO] | final[bm.BIST_CHK_FRAMES_HI] << 32
         return (f"{self.counts['TXI']} source steps, {self.coded_beats} coded beats, {self.dec_beats} decoded beats, "
                 f"{self.latency_checked_dec} decoder latencies, {self.clean_checked} clean frames; checker "
-                f"{bits} bits, {errors} errors, {frames} errored frames; {self.counts['ignored']} ignored LLR beats; "
+                f"{bits} bits, {errors} errors, {frames} errored frames, {self.prbs.err_steps} err steps compared, "
+                f"{self.prbs.closing_beats} closing beats skipped; {self.counts['ignored']} ignored LLR beats; "
                 f"{self.counts['noisy']} beats with noise"
                 + (f" (deviation {self.stats['noise_deviation']:.3f} of KSIGMA); " if "noise_deviation" in self.stats else "; ")
                 + 

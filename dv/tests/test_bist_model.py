@@ -60,14 +60,24 @@ check(words == [sum(int(bits[4 * i + lane]) << lane for lane in range(4)) for i 
 lanes = 8
 expected = bm.step_words(1, 3, 0x22, lanes, 6)
 checker = bm.Checker(lanes)
-check(checker.beat(1, 3, 0xFF, 0x22, 0, 0, 0) == (0, 0, 0), "beat outside a frame counts nowhere")
-results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0), checker.beat(1, 3, expected[1] ^ 0x81, 0x22, 0, 0, 0),
-           checker.beat(1, 3, expected[2], 0x22, 0, 0, 1)]
+close = bm.WAIT_CLOSE
+check(checker.beat(1, 3, 0xFF, 0x22, 0, 0, 0, 0) == (0, 0, 0), "beat outside a frame counts nowhere")
+results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, 0), checker.beat(1, 3, expected[1] ^ 0x81, 0x22, 0, 0, 0, 5),
+           checker.beat(1, 3, expected[2], 0x22, 0, 0, 1, 0)]
 check(results == [(8, 0, 0), (8, 2, 0), (8, 0, 1)], f"frame with two bit errors: {results}")
-results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0), checker.beat(1, 3, 0, 0x22, 0, 1, 1)]
-check(results == [(8, 0, 0), (0, 0, 1)], f"frame closed by an err beat: {results}")
-checker.beat(1, 3, expected[0], 0x22, 1, 0, 0)
-results = [checker.beat(1, 3, expected[0] ^ 1, 0x22, 1, 0, 1)]
+results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, 0), checker.beat(1, 3, 0, 0x22, 0, 1, 1, close)]
+check(results == [(8, 0, 0), (0, 0, 1)], f"frame ended by a closing beat: {results}")
+results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, 0), checker.beat(1, 3, expected[1], 0x22, 0, 1, 1, 3)]
+check(results == [(8, 0, 0), (8, 0, 1)], f"last data step of a frame closed early, compared: {results}")
+results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, 0), checker.beat(1, 3, 0, 0x22, 0, 1, 1, close - 1)]
+check(results == [(8, 0, 0), (8, bin(expected[1]).count("1"), 1)],
+      f"zero last data step at the saturated wait, compared: {results}")
+results = [checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, close), checker.beat(1, 3, expected[1], 0x22, 0, 0, 1, close)]
+check(results == [(8, 0, 0), (8, 0, 0)], f"wait of all ones without err, compared: {results}")
+check((checker.err_steps, checker.closing_beats) == (2, 1), f"err steps and closing beats: "
+      f"{checker.err_steps}, {checker.closing_beats}")
+checker.beat(1, 3, expected[0], 0x22, 1, 0, 0, 0)
+results = [checker.beat(1, 3, expected[0] ^ 1, 0x22, 1, 0, 1, 0)]
 check(results == [(8, 1, 1)], f"sof inside an open frame restarts it: {results}")
 
 # CRC signatures
