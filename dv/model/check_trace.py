@@ -402,10 +402,9 @@ class Checker:
                 self.fail(cycle, f"decoded beat {i} ({self.describe_step(source)})",
                           f"DEC {tdata:x} {tuser:x} {tlast}", "end of trace")
             when, data, user, last = got[i]
-            mask = ~(0xFFF << 3) if closing else -1
-            if (when, data, user & mask, last) != (cycle, tdata, tuser & mask, tlast):
+            if (when, data, user, last) != (cycle, tdata, tuser, tlast):
                 self.fail(when, f"decoded beat {i} ({self.describe_step(source)})",
-                          f"{cycle}: DEC {tdata:x} {tuser & mask:x} {tlast}", f"{when}: DEC {data:x} {user & mask:x} {last}")
+                          f"{cycle}: DEC {tdata:x} {tuser:x} {tlast}", f"{when}: DEC {data:x} {user:x} {last}")
             if not closing and (tuser >> 3) & 0xFFF < pm.WAIT_MAX:
                 self.latency_checked_dec += 1
         if len(got) > len(expected):

@@ -125,7 +125,8 @@ TAKE_SPACING = 1  # slots between two takes
 READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
 OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
 TAIL_W = CONSTS["TAIL_W"]
-WAIT_MAX = (1 << CONSTS["WAIT_W"]) - 1
+WAIT_CLOSE = (1 << CONSTS["WAIT_W"]) - 1  # marks a closing beat
+WAIT_MAX = WAIT_CLOSE - 1  # a data beat's wait saturates here
 
 
 @dataclass(frozen=True)
@@ -1429,7 +1430,7 @@ class DecoderPath:
 
         def close(cycle, frame):
             offered, out = take_cycle(cycle)
-            user = 1 << 2 | frame.desc.tag << 15
+            user = 1 << 2 | WAIT_CLOSE << 3 | frame.desc.tag << 15
             beats.append((out, 0, user, 1, offered, frame, True, frame.epoch))
             frame.close_write = cycle
             frame.open = False
