@@ -296,7 +296,7 @@ Bits    Field      Meaning
 0       marker     the step carries a marker
 1       sof        first step of a frame
 2       err        the frame was closed early (with TLAST)
-14:3    wait       extra delay of this beat, in cycles, saturating at 4095
+14:3    wait       extra delay of this beat, in cycles (4095 on a closing beat)
 30:15   tag        the frame's tag
 ======  =========  ==========================================================
 
@@ -304,14 +304,18 @@ The wait field is the sum of the cycles the step's slot lay behind its LLR
 arrival and the cycles the beat waited in the output FIFO, beyond its
 fall-through time, before it was first offered. TUSER must stay stable while
 TVALID waits for TREADY, so the wait field is fixed when the beat is first
-offered. The delay from the LLR beat to the first offer of the decoded beat
-is LAT_DEC_PORT plus wait, exactly, so the time stack can subtract it. Any
-further delay is the sink's own stall.
+offered. On a data beat it saturates at 4094. For every data beat with a
+wait below 4094, the delay from the LLR beat to the first offer of the
+decoded beat is LAT_DEC_PORT plus wait, exactly, so the time stack can
+subtract it. A wait of 4094 gives only a lower bound. Any further delay is
+the sink's own stall.
 
 A closing beat (after an output FIFO overflow or a late short-frame end)
-has TLAST and err set, TDATA zero and marker and sof clear, and its wait
-field is not defined. It carries no decoded step. A frame cut short by an
-overrun follows the short-frame rules of "Binding LLR frames".
+has TLAST and err set, TDATA zero, marker and sof clear and a wait of 4095,
+which no data beat carries. It carries no decoded step. The last data beat
+of a frame closed early also has TLAST and err set, and its wait field is
+the data beat's own. A frame cut short by an overrun follows the
+short-frame rules of "Binding LLR frames".
 
 The output FIFO counts every beat written and not yet taken at decoded out,
 wherever it waits inside the block (FIFO storage or the D_OUT stages). In
@@ -951,15 +955,12 @@ A frame stays open up to and including its TLAST beat.
 - A beat outside an open frame (no ``sof`` seen since the last TLAST, since
   reset, since a decoder soft reset or while CHK_EN was clear) is not
   compared and counts nowhere.
-- A beat with ``err`` set is not compared. This covers the closing beat and
-  the last data beat of a frame closed early. It still counts as step i of
-  its frame and marks the frame errored. The two cannot be told apart at
-  decoded out, because both have TLAST and ``err`` set, either can have
-  zero TDATA with ``marker`` and ``sof`` clear, and the wait field of a
-  closing beat is not defined, so the last data step of a frame closed
-  early is never compared.
+- A closing beat (``err`` set and a wait of 4095) is not compared. It
+  still counts as step i of its frame and marks the frame errored.
 - Every other beat of an open frame is compared. It adds L to BITS and the
-  number of lanes that differ from the expected bits to ERRS.
+  number of lanes that differ from the expected bits to ERRS. This includes
+  the last data beat of a frame closed early, whose ``err`` also marks the
+  frame errored.
 - At a TLAST beat the frame closes. It adds 1 to FRAMES when any of its
   beats had ``err`` set or any compared beat had a differing lane.
 - A ``sof`` beat inside an open frame starts the new frame, and the old one

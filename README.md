@@ -214,10 +214,8 @@ These are open today. Each stays listed until it is fixed.
   `pfc_dproc` depend on it.
 - The layout build keeps only modules above 20,000 gates in synthesis,
   because ABC asserts on `pfc_len_mod` mapped alone at that configuration.
-- The PRBS checker skips every decoded beat with err set, including the
-  last real step of a frame closed early, which is therefore never
-  compared. Test-path settings can be written only while both paths are in
-  soft reset, so the noise level cannot change during a run.
+- Test-path settings can be written only while both paths are in soft
+  reset, so the noise level cannot change during a run.
 - The noise generator's taus88 streams are linear, so the XOR of two
   streams is the same sequence for every seed. No correlation is measured
   (at most 0.0265), but the streams are not independent in a stronger sense.
