@@ -90,6 +90,7 @@ module pfc_rmrx #(
     logic              cut;
     logic              beat_first;   // half 0 of its beat
     logic              beat_last;    // the beat has no later half
+    logic              entered;      // came through the bypass in the last cycle
     logic              match;        // tag equals the head of the previous cycle
     logic              behind;       // the head of the previous cycle was lost
     logic              match_next;   // the same for the entry behind that head
@@ -206,7 +207,7 @@ module pfc_rmrx #(
   logic compare_ok;  // the registered tag comparisons refer to this head
   logic lost_ahead;
   logic lost_second;
-  logic [WIN_W-1:0] drop_run;
+  logic [WIN_W-1:0] drop_end;
   logic through;  // the drop runs on through a frame with no descriptor
   logic through_open;  // and that frame goes on past the window
   logic nodesc_cut;
@@ -238,7 +239,7 @@ module pfc_rmrx #(
       .compare_ok     (compare_ok),
       .lost_ahead     (lost_ahead),
       .lost_second    (lost_second),
-      .drop_run       (drop_run),
+      .drop_end       (drop_end),
       .through        (through),
       .through_open   (through_open),
       .nodesc_cut     (nodesc_cut),
@@ -334,7 +335,7 @@ module pfc_rmrx #(
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),
-      .drop_run      (drop_run),
+      .drop_end      (drop_end),
       .through       (through),
       .through_open  (through_open),
       .nodesc_cut    (nodesc_cut),
@@ -353,6 +354,7 @@ module pfc_rmrx #(
       .in_run_start     (run_start),
       .in_arrival       (step_arrival),
       .in_half0         (need_v ? g1.beat_first : g0.beat_first),
+      .in_entered       (need_v ? g1.entered : g0.entered),
       .in_due           (step_due),
       .in_step          (make_step),
       .in_close         (step_close),

@@ -41,7 +41,7 @@ module pfc_rmrx_bind #(
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
     output logic lost_second,
-    output logic [$clog2(WINDOW+1)-1:0] drop_run,
+    output logic [$clog2(WINDOW+1)-1:0] drop_end,  // first half after the drop run
     output logic through,  // the drop runs on through a frame with no descriptor
     output logic through_open,  // and that frame goes on past the window
     output logic nodesc_cut,
@@ -61,7 +61,6 @@ module pfc_rmrx_bind #(
   logic [pfc_pkg::TAG_W-1:0] ahead_tag;
   logic ahead_nodesc;
   logic ahead_nodesc_take;  // on the registered comparison alone
-  logic nodesc_more[WINDOW];  // a later frame start with no descriptor
   logic [WIN_W-1:0] through_start;
   logic nodesc_run;  // a drop for want of a descriptor runs from nodesc_from
   logic [WIN_W-1:0] nodesc_from;
@@ -106,32 +105,101 @@ module pfc_rmrx_bind #(
     end
   end
 
+  // FRAME STARTS AHEAD
+  // A drop run or a search for a lost descriptor starts one to four halves
+  // into the window, depending on the step of this cycle. For each start the
+  // frame starts that can end the run are found on the registered window
+  // alone, as one-hot vectors, so the decision only selects among them.
+  localparam int unsigned STARTS = 4;
+
+  typedef logic [WINDOW-1:0] mask_t;
+
+  function automatic mask_t lowest(input mask_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic logic [WIN_W-1:0] index_of(input mask_t onehot, input logic [WIN_W-1:0] none);
+    logic [WIN_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (onehot[i]) begin
+        index = index | WIN_W'(i);
+      end
+    end
+    return (onehot == '0) ? none : index;
+  endfunction
+
+  mask_t held_mask;  // halves in the window
+  mask_t sof_mask;
+  mask_t desc_mask;  // frame starts that meet the head or a later descriptor
+  mask_t ends_mask;  // frame starts that end a run through frames with no descriptor
+  mask_t behind_mask;
+  mask_t first_hot[1:STARTS];  // first frame start from the start on
+  mask_t any_hot[1:STARTS];  // the frame start after it
+  mask_t end_hot[1:STARTS];  // the first one after it that ends the run
+  mask_t desc_hot[1:STARTS];  // the first one that meets a descriptor
+  logic [WIN_W-1:0] first_index[1:STARTS];
+  logic [WIN_W-1:0] any_index[1:STARTS];
+  logic [WIN_W-1:0] end_index[1:STARTS];
+  logic [WIN_W-1:0] run_first[1:STARTS];  // first half after a run that ends there
+  logic [WIN_W-1:0] run_any[1:STARTS];
+  logic [WIN_W-1:0] run_end[1:STARTS];
+  half_t first_half[1:STARTS];
+  logic end_behind[1:STARTS];
+  logic desc_behind[1:STARTS];
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      held_mask[i] = (i < int'(window_count_q));
+      sof_mask[i] = held_mask[i] && window[i].sof;
+      desc_mask[i] = sof_mask[i] && (window[i].match || window[i].behind);
+      ends_mask[i] = sof_mask[i] && !(compare_ok && !window[i].match && !window[i].behind);
+      behind_mask[i] = window[i].behind;
+    end
+    for (int start = 1; start <= STARTS; start++) begin
+      mask_t from;
+      from = sof_mask & ~mask_t'((1 << start) - 1);
+      first_hot[start] = lowest(from);
+      any_hot[start] = lowest(from & ~first_hot[start]);
+      end_hot[start] = lowest(from & ~first_hot[start] & ends_mask);
+      desc_hot[start] = lowest(desc_mask & ~mask_t'((1 << start) - 1));
+      first_index[start] = index_of(first_hot[start], window_count_q);
+      any_index[start] = index_of(any_hot[start], window_count_q);
+      end_index[start] = index_of(end_hot[start], window_count_q);
+      run_first[start] = (first_index[start] > WIN_W'(start)) ? first_index[start] : WIN_W'(start);
+      run_any[start] = (any_index[start] > WIN_W'(start)) ? any_index[start] : WIN_W'(start);
+      run_end[start] = (end_index[start] > WIN_W'(start)) ? end_index[start] : WIN_W'(start);
+      first_half[start] = '0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (first_hot[start][i]) begin
+          first_half[start] = first_half[start] | window[i];
+        end
+      end
+      end_behind[start]  = |(end_hot[start] & behind_mask);
+      desc_behind[start] = |(desc_hot[start] & behind_mask);
+    end
+  end
+
   // LOST DESCRIPTORS AHEAD
   // When this cycle takes no descriptor, the next frame start in the window
   // is already compared with the head, so skipped descriptors cost no step
   // cycle. A frame start with no descriptor takes nothing from the head, so
   // the search for a lost descriptor looks past it.
+  logic [2:0] ahead_start;
+
   always_comb begin
-    ahead_valid = 1'b0;
-    ahead_match_next = 1'b0;
-    ahead_tag = '0;
-    ahead_behind_next = 1'b0;
-    ahead_match = 1'b0;
-    ahead_behind = 1'b0;
-    lost_ahead = 1'b0;
-    for (int i = WINDOW - 1; i > 0; i--) begin
-      if (i > int'(skip_count) && i < int'(window_count_q) && window[i].sof) begin
-        ahead_valid = 1'b1;
-        ahead_match_next = window[i].match_next;
-        ahead_tag = window[i].tag;
-        ahead_behind_next = window[i].behind_next;
-        ahead_match = window[i].match;
-        ahead_behind = window[i].behind;
-        if (window[i].match || window[i].behind) begin
-          lost_ahead = compare_ok && window[i].behind;
-        end
-      end
-    end
+    // verilator lint_off UNUSEDSIGNAL
+    half_t ahead;  // its tag and comparisons
+    // verilator lint_on UNUSEDSIGNAL
+    ahead_start = 3'(skip_count) + 3'd1;
+    ahead = first_half[ahead_start];
+    ahead_valid = (first_hot[ahead_start] != '0);
+    ahead_match_next = ahead.match_next;
+    ahead_tag = ahead.tag;
+    ahead_behind_next = ahead.behind_next;
+    ahead_match = ahead.match;
+    ahead_behind = ahead.behind;
+    lost_ahead = compare_ok && desc_behind[ahead_start];
   end
 
   // DROP RUNS
@@ -157,63 +225,34 @@ module pfc_rmrx_bind #(
     end
   end
 
+  // A frame that binds now takes the head, so every later frame start ends
+  // the run.
   always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      nodesc_more[i] = compare_ok && !bind_now && !window[i].match && !window[i].behind;
+    logic [2:0] start;
+    start = step_ends ? step_halves : 3'(skip_count) + 3'd1;
+    through_start = first_index[start];
+    if (!ahead_nodesc) begin
+      drop_end = run_first[start];
+      through_open = 1'b1;
+    end else if (bind_now) begin
+      drop_end = run_any[start];
+      through_open = (any_hot[start] == '0);
+    end else begin
+      drop_end = run_end[start];
+      through_open = (end_hot[start] == '0);
     end
+    through = ahead_nodesc && (first_hot[start] != '0) && (step_ends || drop_g0);
+    through_open = through && through_open;
   end
 
+  // The frame start after a dropped one is compared in the same cycle, on
+  // the registered comparisons alone, so that no take depends on the head of
+  // this cycle.
   always_comb begin
-    logic open;
-    open = 1'b1;
-    drop_run = '0;
-    through = 1'b0;
-    through_start = '0;
-    for (int i = 1; i < WINDOW; i++) begin
-      if (i >= (step_ends ? int'(step_halves) : int'(skip_count) + 1) &&
-          i < int'(window_count_q)) begin
-        if (window[i].sof) begin
-          if (open && !through && ahead_nodesc) begin
-            through = 1'b1;
-            through_start = WIN_W'(i);
-          end else if (open && through && nodesc_more[i]) begin
-            through = 1'b1;
-          end else begin
-            open = 1'b0;
-          end
-        end
-        if (open) begin
-          drop_run = drop_run + 1'b1;
-        end
-      end
-    end
-    through = through && (step_ends || drop_g0);
-    through_open = through && open;
-  end
-
-  // The frame start after a dropped one is compared in the same cycle. The
-  // run is traced again on the registered comparisons alone, so that no take
-  // depends on the head of this cycle.
-  always_comb begin
-    logic open;
-    logic run;
-    open = 1'b1;
-    run = 1'b0;
-    lost_second = 1'b0;
-    for (int i = 1; i < WINDOW; i++) begin
-      if (i >= (bound_ends ? int'(step_halves) : int'(skip_count) + 1) &&
-          i < int'(window_count_q) && window[i].sof) begin
-        if (open && (run ? nodesc_more[i] : ahead_nodesc_take)) begin
-          run = 1'b1;
-        end else begin
-          if (open && run) begin
-            lost_second = window[i].behind;
-          end
-          open = 1'b0;
-        end
-      end
-    end
-    lost_second = lost_second && run && (bound_ends || drop_take) && compare_ok && !lost;
+    logic [2:0] start;
+    start = bound_ends ? step_halves : 3'(skip_count) + 3'd1;
+    lost_second = ahead_nodesc_take && (first_hot[start] != '0) && end_behind[start] &&
+        (bound_ends || drop_take) && compare_ok && !lost;
   end
 
   // NO_DESC COUNT
@@ -226,37 +265,56 @@ module pfc_rmrx_bind #(
   assign nodesc_from = (go_nodesc || (state_nodesc && plain_drop)) ? WIN_W'(skip_count) :
       through_start;
 
+  // Every half is counted as if the drop ran through it, with the frame
+  // starts and cuts of the whole window. A drop range starts at the window
+  // head or at a frame start, so the halves before it do not change the
+  // outcome, and the counts need no scan through the range.
+  logic [WINDOW-1:0] live_at;  // no cut since the last frame start
+  logic [WINDOW-1:0] live_after;
+  logic [WINDOW-1:0] included;
+  logic [WINDOW-1:0] counts;  // the half counts its beat
+  logic [WINDOW-1:0] rest_first;  // first half of a beat not yet consumed
+  logic [WINDOW-1:0] rest_sof;
+  logic [ WIN_W-1:0] last_index;
+
   always_comb begin
     logic live;
-    logic included;
-    logic beat_counted;
     live = 1'b1;
-    beat_counted = nodesc_half_q;
-    nodesc_beats = '0;
-    nodesc_cut = 1'b0;
-    nodesc_last = 1'b0;
     for (int i = 0; i < WINDOW; i++) begin
-      included = (i < int'(consume)) &&
+      live_at[i] = window[i].sof || live;
+      live = live_at[i] && !window[i].cut;
+      live_after[i] = live;
+      included[i] = (i < int'(consume)) &&
           ((i < int'(skip_count) && (state_nodesc || nodesc_skip)) ||
            (nodesc_run && i >= int'(nodesc_from)));
-      if (window[i].beat_first) begin
-        beat_counted = 1'b0;
-      end
-      if (included && window[i].sof) begin
-        live = 1'b1;
-        nodesc_cut = 1'b0;
-      end
-      if (included && live && !beat_counted) begin
-        nodesc_beats = nodesc_beats + 1'b1;
-        beat_counted = 1'b1;
-      end
-      if (included && window[i].cut) begin
-        live = 1'b0;
-        nodesc_cut = 1'b1;
-      end
-      if (i + 1 == int'(consume)) begin
-        nodesc_last = beat_counted;
-      end
+    end
+    // The half before a second half is a first half, which counts whenever
+    // it is included and live.
+    for (int i = 0; i < WINDOW; i++) begin
+      counts[i] = included[i] && live_at[i] &&
+          (window[i].beat_first || ((i == 0) ? !nodesc_half_q :
+                                    !(included[i-1] && live_at[i-1])));
+    end
+  end
+
+  always_comb begin
+    nodesc_beats = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      nodesc_beats = nodesc_beats + WIN_W'(counts[i]);
+    end
+  end
+
+  always_comb begin
+    last_index = consume - 1'b1;
+    nodesc_last = counts[last_index[WIN_W-2:0]] ||
+        (!window[last_index[WIN_W-2:0]].beat_first &&
+         ((last_index == '0) ? nodesc_half_q : counts[last_index[WIN_W-2:0]-1'b1]));
+    if (nodesc_run) begin
+      nodesc_cut = !live_after[last_index[WIN_W-2:0]];
+    end else if ((state_nodesc || nodesc_skip) && skip_count != '0) begin
+      nodesc_cut = !live_after[(WIN_W-1)'(skip_count)-1'b1];
+    end else begin
+      nodesc_cut = 1'b0;
     end
   end
 
@@ -265,26 +323,17 @@ module pfc_rmrx_bind #(
   // the window and the arrival stages, so they count as well.
   always_comb begin
     logic counted;
-    logic rest_start;
     counted = (consume == '0) ? nodesc_half_q : nodesc_last;
-    rest_start = 1'b0;
-    reset_beats = '0;
     for (int i = 0; i < WINDOW; i++) begin
-      if (i >= int'(consume) && i < int'(window_count_q)) begin
-        if (window_q[i].beat_first) begin
-          counted = 1'b0;
-        end
-        if (window_q[i].sof) begin
-          rest_start = 1'b1;
-        end
-        if (!counted) begin
-          reset_beats = reset_beats + 1'b1;
-          counted = 1'b1;
-        end
-      end
+      rest_first[i] = (i >= int'(consume)) && (i < int'(window_count_q)) &&
+          (window_q[i].beat_first || (i == int'(consume) && !counted));
+      rest_sof[i] = (i >= int'(consume)) && (i < int'(window_count_q)) && window_q[i].sof;
     end
-    reset_beats = reset_beats + (WIN_W + 1)'(arrive_plain);
-    if (!srst || srst_q || !nodesc_open || rest_start || arrive_start || stored) begin
+    reset_beats = (WIN_W + 1)'(arrive_plain);
+    for (int i = 0; i < WINDOW; i++) begin
+      reset_beats = reset_beats + (WIN_W + 1)'(rest_first[i]);
+    end
+    if (!srst || srst_q || !nodesc_open || (rest_sof != '0) || arrive_start || stored) begin
       reset_beats = '0;
     end
   end
@@ -311,6 +360,7 @@ module pfc_rmrx_bind #(
       srst_q <= 1'b0;
     end
   end
+
 
   // ASSERTIONS
   a_one_lost :

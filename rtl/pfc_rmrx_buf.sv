@@ -112,21 +112,23 @@ module pfc_rmrx_buf #(
   end
 
   // BUFFER AND WINDOW SIGNALS
-  beat_ctrl_t                   buf_ctrl_q                                           [RAM_DEPTH];
+  logic       [  RAM_DEPTH-1:0] buf_cut_q;  // per buffer word, set after the write
+  logic                         read_cut_q;
   logic       [  RAM_PTR_W-1:0] buf_wr_q;
   logic       [  RAM_PTR_W-1:0] buf_rd_q;
   logic       [RAM_LEVEL_W-1:0] buf_level_q;
   logic                         buf_write;
+  logic                         ram_write;
   logic                         buf_read;
-  logic       [   2*HALF_W-1:0] buf_rdata;
-  beat_ctrl_t                   read_ctrl_q;
+  beat_t                        buf_rdata;
+  beat_ctrl_t                   read_ctrl;
   logic                         read_pending_q;
   logic                         bypass;
-  half_t                        window_next                                          [   WINDOW];
+  half_t                        window_next                                          [  WINDOW];
   logic       [            2:0] append_count;
-  half_t                        append_half                                          [        4];
-  half_t                        read_half                                            [        2];
-  half_t                        bypass_half                                          [        2];
+  half_t                        append_half                                          [       4];
+  half_t                        read_half                                            [       2];
+  half_t                        bypass_half                                          [       2];
   logic       [            1:0] read_count;
   logic       [            1:0] bypass_count;
   logic       [      WIN_W+1:0] window_need;
@@ -139,7 +141,7 @@ module pfc_rmrx_buf #(
   logic       [    COUNT_W-1:0] accepted_q;
   logic       [    COUNT_W-1:0] finished_q;
   logic       [    COUNT_W-1:0] finished_next;
-  logic       [    COUNT_W-1:0] held;
+  logic       [    COUNT_W-1:0] held_before;  // before this cycle's consume
   logic       [      WIN_W-1:0] finished_now;
   logic                         decide;
   logic                         dead_q;  // a beat was dropped, no frame start since
@@ -153,23 +155,31 @@ module pfc_rmrx_buf #(
   logic                         cut_pending;
   logic                         cut_window;
 
+  // The beats that each consume count would finish, and whether the buffer
+  // would then still be full, are worked out on the registered window, so
+  // that consume only selects among them.
+  logic       [      WIN_W-1:0] finished_at                                          [WINDOW+1];
+  logic                         full_at                                              [WINDOW+1];
+
   always_comb begin
-    finished_now = '0;
+    finished_at[0] = '0;
     for (int i = 0; i < WINDOW; i++) begin
-      if (i < int'(consume) && window_q[i].beat_last) begin
-        finished_now = finished_now + 1'b1;
-      end
+      finished_at[i+1] = finished_at[i] + WIN_W'(window_q[i].beat_last);
+    end
+    for (int i = 0; i <= WINDOW; i++) begin
+      full_at[i] = (held_before - COUNT_W'(finished_at[i])) >= COUNT_W'(BUF_DEPTH);
     end
   end
 
+  assign held_before = accepted_q - finished_q;
+  assign finished_now = finished_at[consume];
   assign finished_next = finished_q + COUNT_W'(finished_now);
-  assign held = accepted_q - finished_next;
   // Beats after a dropped one are discarded here up to the next frame start,
   // so that they are never held and never count as OVERRUN.
   assign arrive_sof = arrive_q[1].ctrl.user.sof[0] ||
       (arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial);
   assign decide = arrive_valid_q[1] && !srst && (!dead_q || arrive_sof);
-  assign drop_beat = decide && (held >= COUNT_W'(BUF_DEPTH));
+  assign drop_beat = decide && full_at[consume];
   assign accept = decide && !drop_beat;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
@@ -235,6 +245,10 @@ module pfc_rmrx_buf #(
   assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
   assign buf_write = accept && !bypass;
+  // The RAM takes every beat that would be stored, before the drop decision,
+  // and only the write pointer waits for it. A dropped beat lands in the free
+  // word that the next stored beat overwrites.
+  assign ram_write = decide && !((buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,35 +273,48 @@ module pfc_rmrx_buf #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (buf_write) begin
-      buf_ctrl_q[buf_wr_q] <= arrive_q[1].ctrl;
-    end
-    if (cut_ram) begin
-      buf_ctrl_q[prev_idx_q].cut <= 1'b1;
-    end
-    if (buf_read) begin
-      read_ctrl_q <= buf_ctrl_q[buf_rd_q];
-      read_ctrl_q.cut <= buf_ctrl_q[buf_rd_q].cut || cut_read;
+  // The cut flag of a stored beat is set after its write, so it stays in
+  // flops beside the RAM word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_cut_q  <= '0;
+      read_cut_q <= 1'b0;
+    end else begin
+      if (ram_write) begin
+        buf_cut_q[buf_wr_q] <= 1'b0;
+      end
+      if (cut_ram) begin
+        buf_cut_q[prev_idx_q] <= 1'b1;
+      end
+      if (buf_read) begin
+        read_cut_q <= buf_cut_q[buf_rd_q] || cut_read;
+      end
     end
   end
 
+  // The word is taken only in the cycle after its read.
   pfc_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(2 * HALF_W)
+      .DEPTH    (RAM_DEPTH),
+      .WIDTH    ($bits(beat_t)),
+      .READ_HOLD(1'b0)
   ) u_buffer (
       .clk  (clk),
-      .we   (buf_write),
+      .we   (ram_write),
       .waddr(buf_wr_q),
-      .wdata(arrive_q[1].data),
+      .wdata(arrive_q[1]),
       .re   (buf_read),
       .raddr(buf_rd_q),
       .rdata(buf_rdata)
   );
 
+  always_comb begin
+    read_ctrl = buf_rdata.ctrl;
+    read_ctrl.cut = read_cut_q;
+  end
+
   // UNPACK WINDOW
   function automatic half_t make_half(input logic [2*HALF_W-1:0] data, input beat_ctrl_t ctrl,
-                                      input logic cut, input logic second);
+                                      input logic cut, input logic second, input logic entered);
     half_t half;
     half.llr = second ? data[2*HALF_W-1:HALF_W] : data[HALF_W-1:0];
     half.sof = ctrl.user.sof[second];
@@ -298,15 +325,16 @@ module pfc_rmrx_buf #(
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
+    half.entered = entered;
     return with_compare(half);
   endfunction
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(buf_rdata, read_ctrl_q, cut_pending, k[0]);
-      bypass_half[k] = make_half(arrive_q[1].data, arrive_q[1].ctrl, 1'b0, k[0]);
+      read_half[k]   = make_half(buf_rdata.data, read_ctrl, cut_pending, k[0], 1'b0);
+      bypass_half[k] = make_half(arrive_q[1].data, arrive_q[1].ctrl, 1'b0, k[0], 1'b1);
     end
-    read_count = !read_pending_q ? 2'd0 : read_ctrl_q.user.partial ? 2'd1 : 2'd2;
+    read_count = !read_pending_q ? 2'd0 : read_ctrl.user.partial ? 2'd1 : 2'd2;
     bypass_count = !bypass ? 2'd0 : arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
     append_count = 3'(read_count) + 3'(bypass_count);
     // Read halves first, then bypass halves
@@ -323,25 +351,49 @@ module pfc_rmrx_buf #(
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
       window_compare[i] = with_compare(window_q[i]);
+      window_compare[i].entered = 1'b0;
     end
   end
 
+  // WINDOW SHIFT
+  // The appended halves are placed behind the held ones on the registered
+  // count, and the joined line is shifted by the consume count in a
+  // logarithmic shifter, so that consume passes only the shift stages.
+  localparam int unsigned LINE = WINDOW + 4;
+  localparam int unsigned SHIFT_STAGES = $clog2(WINDOW + 1);
+
+  typedef struct packed {
+    half_t half;
+    logic  last_held;  // the last held half, which a dropped beat cuts
+  } entry_t;
+
+  entry_t line[SHIFT_STAGES+1][LINE];
+
   always_comb begin
-    int kept;
-    kept = int'(window_count_q) - int'(consume);
+    for (int i = 0; i < LINE; i++) begin
+      line[0][i] = '{half: append_half[0], last_held: 1'b0};
+      if (i < WINDOW && i < int'(window_count_q)) begin
+        line[0][i].half = window_compare[i];
+        line[0][i].last_held = (i + 1 == int'(window_count_q));
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          if (i == int'(window_count_q) + k) begin
+            line[0][i].half = append_half[k];
+          end
+        end
+      end
+    end
+    for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
+      for (int i = 0; i < LINE; i++) begin
+        line[stage+1][i] = line[stage][i];
+        if (consume[stage] && i + (1 << stage) < LINE) begin
+          line[stage+1][i] = line[stage][i+(1<<stage)];
+        end
+      end
+    end
     for (int slot = 0; slot < WINDOW; slot++) begin
-      window_next[slot] = window_compare[slot];
-      for (int from = slot; from < WINDOW; from ++) begin
-        if (slot < kept && from == slot + int'(consume)) begin
-          window_next[slot] = window_compare[from];
-        end
-      end
-      for (int k = 0; k < 4; k++) begin
-        if (slot >= kept && slot == kept + k && k < int'(append_count)) begin
-          window_next[slot] = append_half[k];
-        end
-      end
-      if (cut_window && slot == kept - 1) begin
+      window_next[slot] = line[SHIFT_STAGES][slot].half;
+      if (cut_window && line[SHIFT_STAGES][slot].last_held) begin
         window_next[slot].cut = 1'b1;
       end
     end
@@ -363,6 +415,10 @@ module pfc_rmrx_buf #(
 
 
   // ASSERTIONS
+  a_free_word :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
+  else $error("pfc_rmrx_buf: RAM write onto an unread word");
+
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n) buf_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
   else $error("pfc_rmrx_buf: write into a full LLR buffer");

@@ -19,6 +19,7 @@ module pfc_rmrx_issue #(
     input logic in_run_start,  // the step's steps-since-start count is 0
     input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
     input logic in_half0,  // that LLR is in half 0 of its beat
+    input logic in_entered,  // and its half entered the window in the last cycle
     output logic in_due,  // the step may take this slot
     input issue_t in_issue,
     input logic drop_beat,
@@ -63,7 +64,11 @@ module pfc_rmrx_issue #(
   assign slot_age = cycle - in_arrival - DECIDE_DELAY;
   assign run_need = PACK - TIME_W'(in_half0);
   assign run_wait = slot_age - run_need;
-  assign in_due = !in_run_start || (slot_age >= run_need);
+  // A half that came through the bypass is decided three cycles after its
+  // beat, and every other half later, so the slot age of a run start falls
+  // short of its need only on a half 1 just entered. The flag replaces the
+  // age compare on the decision path.
+  assign in_due = !in_run_start || in_half0 || !in_entered;
   assign lag_wait = nominal_lag_q - 1'b1;
   assign step_wait = (in_run_start && (run_wait < lag_wait)) ? run_wait : lag_wait;
 
@@ -188,6 +193,11 @@ module pfc_rmrx_issue #(
   end
 
   // ASSERTIONS
+  a_due_age :
+  assert property (@(posedge clk) disable iff (!rst_n) in_step && in_run_start |->
+      slot_age >= run_need)
+  else $error("pfc_rmrx_issue: run start issued before its slot");
+
   a_short_two :
   assert property (@(posedge clk) disable iff (!rst_n) events.dec_short_two |->
       events.pulse[pfc_pkg::CNT_DEC_SHORT])

@@ -36,7 +36,7 @@ module pfc_rmrx_step #(
     input logic compare_ok,
     input logic lost_ahead,
     input logic lost_second,
-    input logic [$clog2(WINDOW+1)-1:0] drop_run,
+    input logic [$clog2(WINDOW+1)-1:0] drop_end,  // first half after the drop run
     input logic through,
     input logic through_open,
     input logic nodesc_cut,
@@ -397,9 +397,8 @@ module pfc_rmrx_step #(
       ((tail_count_q + 1'b1) == tail_now);
   assign bound_ends = bound && make_step && (bound_exp_last || step_end_half || step_reveal);
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
-  assign consume = step_ends ? WIN_W'(step_halves) + drop_run :
-      WIN_W'(skip_count) + (drop_g0 ? WIN_W'(1) + drop_run : (make_step && !need_v) ? WIN_W'(1) :
-      make_step ? WIN_W'(2) : WIN_W'(0));
+  assign consume = (step_ends || drop_g0) ? drop_end :
+      WIN_W'(skip_count) + ((make_step && !need_v) ? WIN_W'(1) : make_step ? WIN_W'(2) : WIN_W'(0));
   assign take = bind_now || lost_any;
   assign nodesc_skip = nodesc_skip1 || nodesc_skip2;
   assign state_nodesc = (state_q == ST_NODESC);

@@ -37,7 +37,9 @@ module tb_pfc_rmrx;
     FATE_LOST,
     FATE_SHORT,
     FATE_SHORT_NO_EOF,
-    FATE_LONG
+    FATE_LONG,
+    FATE_STEP_CUT,  // the last step is missing and so is eof
+    FATE_LONG_ONE   // one excess half
   } fate_e;
 
   typedef struct {
@@ -347,12 +349,15 @@ module tb_pfc_rmrx;
     if ((fate == FATE_SHORT || fate == FATE_SHORT_NO_EOF) && keep > 1) begin
       keep = 1 + $urandom_range(keep - 2);
     end
+    if (fate == FATE_STEP_CUT) begin
+      keep -= 1 + int'(v_sent(slot, rate, steps - 1));
+    end
     while (frame_halves.size() > keep) begin
       void'(frame_halves.pop_back());
     end
-    if (fate == FATE_LONG) begin
+    if (fate == FATE_LONG || fate == FATE_LONG_ONE) begin
       int extra;
-      extra = 1 + $urandom_range(3);
+      extra = (fate == FATE_LONG_ONE) ? 1 : 1 + $urandom_range(3);
       for (int e = 0; e < extra; e++) begin
         half_t h;
         h.llr = random_llr();
@@ -365,7 +370,7 @@ module tb_pfc_rmrx;
         frame_halves.push_back(h);
       end
     end
-    if (fate != FATE_SHORT_NO_EOF) begin
+    if (fate != FATE_SHORT_NO_EOF && fate != FATE_STEP_CUT) begin
       frame_halves[$].eof = 1'b1;
     end
     foreach (frame_halves[i]) halves.push_back(frame_halves[i]);
@@ -1157,7 +1162,8 @@ module tb_pfc_rmrx;
     DIR_LOST_RATE,    // a lost descriptor, then a frame of another rate
     DIR_SHORT_RATES,  // short frames back to back through all four rates
     DIR_HALF1_CHAINS,  // chains that start in half 1 at every rate, packed at line rate
-    DIR_ONE_STEPS      // one-step frames of one chain through all four rates
+    DIR_ONE_STEPS,     // one-step frames of one chain through all four rates
+    DIR_CONSUME_TWO    // two halves leave before a frame start, from a step or a drop
   } directed_e;
 
   task automatic run_directed(string name, directed_e kind, bit v_last, bit paced);
@@ -1189,6 +1195,23 @@ module tb_pfc_rmrx;
       DIR_ONE_STEPS: begin
         for (int i = 0; i < 160; i++) begin
           add_frame(i % 4, 1, 1'b0, $urandom_range(1), FATE_NORMAL);
+        end
+      end
+      DIR_CONSUME_TWO: begin
+        // A rate-1/2 frame whose last step never comes ends short at the next
+        // frame start, right after a step of u and v. A frame whose punctured
+        // last step is followed by one excess half ends in time, and the
+        // next frame binds to an idle input.
+        for (int group = 0; group < 25; group++) begin
+          int rate;
+          rate = 1 + $urandom_range(2);
+          add_frame(0, 2 + $urandom_range(6), 1'b0, $urandom_range(1), FATE_STEP_CUT);
+          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1),
+                    FATE_NORMAL);
+          add_frame(rate, 2 + (rate + 1) * $urandom_range(3), 1'b0, $urandom_range(1),
+                    FATE_LONG_ONE);
+          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1),
+                    FATE_NORMAL);
         end
       end
       DIR_SHORT_RATES: begin
@@ -1229,8 +1252,9 @@ module tb_pfc_rmrx;
     finish(name);
 
     // A packed stream has no gap and no wait, so the model must not expect
-    // any. A lost descriptor can hold the next frame back by one slot.
-    if (paced && kind != DIR_LOST_RATE) begin
+    // any. A lost descriptor can hold the next frame back by one slot, and
+    // an excess half takes a cycle of its own.
+    if (paced && kind != DIR_LOST_RATE && kind != DIR_CONSUME_TWO) begin
       foreach (expected[i]) begin
         if (!expected[i].close && (expected[i].wait_cycles != 0 || expected[i].underrun)) begin
           error($sformatf("model expects wait %0d, underrun %b for a packed step of tag %h",
@@ -1324,6 +1348,8 @@ module tb_pfc_rmrx;
     run_directed("half1_v_first", DIR_HALF1_CHAINS, 1'b0, 1'b1);
     run_directed("one_steps_v_last", DIR_ONE_STEPS, 1'b1, 1'b1);
     run_directed("one_steps_v_first", DIR_ONE_STEPS, 1'b0, 1'b1);
+    run_directed("consume_two", DIR_CONSUME_TWO, 1'b0, 1'b1);
+    run_directed("consume_two_jitter", DIR_CONSUME_TWO, 1'b0, 1'b0);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
