@@ -99,7 +99,9 @@ pfc_rmrx to pfc_dec_core and pfc_time
   drop run from each of the four possible start halves (one-hot, so a drop
   run is a lookup), the beats that each consume count would finish and
   whether the buffer would then still be full, and the NO_DESC count of
-  every half as if it were dropped. A half that came through the bypass in
+  every half as if it were dropped. The NO_DESC count itself is taken one
+  cycle later from a registered copy of the window flags and the dropped
+  ranges, because the ranges settle late in the cycle. A half that came through the bypass in
   the last cycle carries a flag, which replaces the slot-age compare of a
   run start. The window is shifted by a five-stage logarithmic shifter,
   with the appended halves placed on the registered count.

@@ -265,12 +265,87 @@ module pfc_rmrx_bind #(
   assign nodesc_from = (go_nodesc || (state_nodesc && plain_drop)) ? WIN_W'(skip_count) :
       through_start;
 
+  // The drop ends in a cut when a cut follows the last frame start of the
+  // dropped range.
+  logic [WINDOW-1:0] live_after;  // no cut since the last frame start
+
+  always_comb begin
+    logic live;
+    logic [WIN_W-2:0] last_half;
+    live = 1'b1;
+    for (int i = 0; i < WINDOW; i++) begin
+      live = (window[i].sof || live) && !window[i].cut;
+      live_after[i] = live;
+    end
+    last_half = (WIN_W - 1)'(consume - 1'b1);
+    if (nodesc_run) begin
+      nodesc_cut = !live_after[last_half];
+    end else if ((state_nodesc || nodesc_skip) && skip_count != '0) begin
+      nodesc_cut = !live_after[(WIN_W-1)'(skip_count)-1'b1];
+    end else begin
+      nodesc_cut = 1'b0;
+    end
+  end
+
+  // The beats are counted one cycle later, on a registered copy of the
+  // window flags and of the dropped ranges, because the ranges settle late
+  // in the cycle. The soft reset is delayed with them.
+  logic [WINDOW-1:0] count_sof_q;
+  logic [WINDOW-1:0] count_cut_q;
+  logic [WINDOW-1:0] count_first_q;
+  logic [ WIN_W-1:0] count_held_q;
+  logic [ WIN_W-1:0] count_consume_q;
+  logic [       1:0] count_skip_q;
+  logic              count_skipped_q;  // the skipped halves are dropped for want of a descriptor
+  logic              count_run_q;
+  logic [ WIN_W-1:0] count_from_q;
+  logic              count_srst_q;
+  logic              count_open_q;
+  logic [       1:0] count_plain_q;
+  logic              count_start_q;
+  logic              count_stored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_held_q <= '0;
+      count_consume_q <= '0;
+      count_skip_q <= '0;
+      count_skipped_q <= 1'b0;
+      count_run_q <= 1'b0;
+      count_from_q <= '0;
+      count_srst_q <= 1'b0;
+      count_open_q <= 1'b0;
+      count_plain_q <= '0;
+      count_start_q <= 1'b0;
+      count_stored_q <= 1'b0;
+    end else begin
+      count_held_q <= window_count_q;
+      count_consume_q <= consume;
+      count_skip_q <= skip_count;
+      count_skipped_q <= state_nodesc || nodesc_skip;
+      count_run_q <= nodesc_run;
+      count_from_q <= nodesc_from;
+      count_srst_q <= srst;
+      count_open_q <= nodesc_open;
+      count_plain_q <= arrive_plain;
+      count_start_q <= arrive_start;
+      count_stored_q <= stored;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WINDOW; i++) begin
+      count_sof_q[i]   <= window[i].sof;
+      count_cut_q[i]   <= window[i].cut;
+      count_first_q[i] <= window[i].beat_first;
+    end
+  end
+
   // Every half is counted as if the drop ran through it, with the frame
   // starts and cuts of the whole window. A drop range starts at the window
   // head or at a frame start, so the halves before it do not change the
   // outcome, and the counts need no scan through the range.
-  logic [WINDOW-1:0] live_at;  // no cut since the last frame start
-  logic [WINDOW-1:0] live_after;
+  logic [WINDOW-1:0] live_at;
   logic [WINDOW-1:0] included;
   logic [WINDOW-1:0] counts;  // the half counts its beat
   logic [WINDOW-1:0] rest_first;  // first half of a beat not yet consumed
@@ -281,19 +356,17 @@ module pfc_rmrx_bind #(
     logic live;
     live = 1'b1;
     for (int i = 0; i < WINDOW; i++) begin
-      live_at[i] = window[i].sof || live;
-      live = live_at[i] && !window[i].cut;
-      live_after[i] = live;
-      included[i] = (i < int'(consume)) &&
-          ((i < int'(skip_count) && (state_nodesc || nodesc_skip)) ||
-           (nodesc_run && i >= int'(nodesc_from)));
+      live_at[i] = count_sof_q[i] || live;
+      live = live_at[i] && !count_cut_q[i];
+      included[i] = (i < int'(count_consume_q)) &&
+          ((i < int'(count_skip_q) && count_skipped_q) ||
+           (count_run_q && i >= int'(count_from_q)));
     end
     // The half before a second half is a first half, which counts whenever
     // it is included and live.
     for (int i = 0; i < WINDOW; i++) begin
       counts[i] = included[i] && live_at[i] &&
-          (window[i].beat_first || ((i == 0) ? !nodesc_half_q :
-                                    !(included[i-1] && live_at[i-1])));
+          (count_first_q[i] || ((i == 0) ? !nodesc_half_q : !(included[i-1] && live_at[i-1])));
     end
   end
 
@@ -305,17 +378,10 @@ module pfc_rmrx_bind #(
   end
 
   always_comb begin
-    last_index = consume - 1'b1;
+    last_index = count_consume_q - 1'b1;
     nodesc_last = counts[last_index[WIN_W-2:0]] ||
-        (!window[last_index[WIN_W-2:0]].beat_first &&
+        (!count_first_q[last_index[WIN_W-2:0]] &&
          ((last_index == '0) ? nodesc_half_q : counts[last_index[WIN_W-2:0]-1'b1]));
-    if (nodesc_run) begin
-      nodesc_cut = !live_after[last_index[WIN_W-2:0]];
-    end else if ((state_nodesc || nodesc_skip) && skip_count != '0) begin
-      nodesc_cut = !live_after[(WIN_W-1)'(skip_count)-1'b1];
-    end else begin
-      nodesc_cut = 1'b0;
-    end
   end
 
   // A frame with no descriptor whose drop goes on when a soft reset starts
@@ -323,17 +389,18 @@ module pfc_rmrx_bind #(
   // the window and the arrival stages, so they count as well.
   always_comb begin
     logic counted;
-    counted = (consume == '0) ? nodesc_half_q : nodesc_last;
+    counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
     for (int i = 0; i < WINDOW; i++) begin
-      rest_first[i] = (i >= int'(consume)) && (i < int'(window_count_q)) &&
-          (window_q[i].beat_first || (i == int'(consume) && !counted));
-      rest_sof[i] = (i >= int'(consume)) && (i < int'(window_count_q)) && window_q[i].sof;
+      rest_first[i] = (i >= int'(count_consume_q)) && (i < int'(count_held_q)) &&
+          (count_first_q[i] || (i == int'(count_consume_q) && !counted));
+      rest_sof[i] = (i >= int'(count_consume_q)) && (i < int'(count_held_q)) && count_sof_q[i];
     end
-    reset_beats = (WIN_W + 1)'(arrive_plain);
+    reset_beats = (WIN_W + 1)'(count_plain_q);
     for (int i = 0; i < WINDOW; i++) begin
       reset_beats = reset_beats + (WIN_W + 1)'(rest_first[i]);
     end
-    if (!srst || srst_q || !nodesc_open || (rest_sof != '0) || arrive_start || stored) begin
+    if (!count_srst_q || srst_q || !count_open_q || (rest_sof != '0) || count_start_q ||
+        count_stored_q) begin
       reset_beats = '0;
     end
   end
@@ -347,20 +414,19 @@ module pfc_rmrx_bind #(
       nodesc_half_q <= 1'b0;
       nodesc_owed_q <= '0;
       srst_q <= 1'b0;
-    end else if (srst) begin
+    end else if (count_srst_q) begin
       // Beats already dropped still count after the window is flushed.
       nodesc_half_q <= 1'b0;
       nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
       srst_q <= 1'b1;
     end else begin
-      if (consume != '0) begin
+      if (count_consume_q != '0) begin
         nodesc_half_q <= nodesc_last;
       end
       nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
       srst_q <= 1'b0;
     end
   end
-
 
   // ASSERTIONS
   a_one_lost :
