@@ -725,7 +725,7 @@ LAT_ENC      5       encoder latency
 ===========  ======  ====================================================
 
 At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles, and the port-to-port
-figure LAT_DEC_PORT = D_RX + L + D_OUT is 1624 cycles. L and every marker's
+figure LAT_DEC_PORT = D_RX + L + D_OUT is 1625 cycles. L and every marker's
 delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half
