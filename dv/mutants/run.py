@@ -77,6 +77,7 @@ def run_one(row, work):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only rows of these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
@@ -84,6 +85,8 @@ def main():
     rows = [r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines(keepends=True)[1:]]
     if args.units:
         rows = [r for r in rows if r[1] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r[0] in args.ids]
     waived = {}
     for path, label in ((WAIVERS, "waived"), (EQUIVALENT, "equivalent")):
         if path.exists():
