@@ -24,9 +24,9 @@ Ports
 Port             Dir    Meaning
 ===============  =====  ================================================
 ``clk``          in     clock
-``rst_n``        in     asynchronous reset, active low, acts as a seed
-                        load of seed 0
-``enable``       in     every generator and stage advances while high
+``rst_n``        in     asynchronous reset, active low, followed by a
+                        seed load of seed 0 at the first edge
+``enable``       in     gates ``noise_valid``
 ``seed_load``    in     one-cycle pulse, restarts every generator from
                         ``seed``
 ``seed``         in     32-bit seed
@@ -58,8 +58,9 @@ where the masks are random 32-bit constants of the generated package (64
 streams). The forced bit keeps every component above its forbidden range
 (below 2, 8 and 16), and it is a different bit in each component, so no two
 seeds give the same streams. Each stream starts at an unrelated point of
-the period, and the test checks that no two streams are correlated. Reset
-loads seed 0.
+the period, and the test checks that no two streams are correlated. The
+states have no reset. Instead the first clock edge after a reset loads seed
+0, so that no state flip-flop needs a set or reset pin.
 
 We drop the uniform of the seeded state itself, because it is a plain
 function of the seed. Sample k of a stream (k = 1, 2, ...) uses the uniform
@@ -205,8 +206,13 @@ significant bits, which is why the scale is a mantissa and exponent:
 Pipeline
 --------
 
-Every stage is enabled by ``enable``, so with ``enable`` low the whole
-generator holds and each sample is presented in exactly one enabled cycle.
+Every stage advances at every clock edge, whether ``enable`` is high or
+low, and ``enable`` only gates ``noise_valid``. Sample k of a stream is
+therefore presented in the cycle after the (4 + k)-th edge that follows
+the seed load. Holding the pipeline would cost a multiplexer on each of
+the 180 or so registers of a sample, because the library has no enable
+flip-flop. In the loopback the generator is enabled and seeded together
+by a write to BIST_CTRL, so a beat meets the same samples either way.
 
 =====  ===============================================================
 Stage  Work
@@ -218,13 +224,13 @@ Stage  Work
 4      scale multiply, shift, rounding and sign, ``noise`` register
 =====  ===============================================================
 
-After a reset or a seed load, ``noise_valid`` is raised in the sixth
-enabled cycle, that is after five enabled clock edges, because the seeded
-state is dropped and four stages follow it. ``seed_load`` takes priority
-over ``enable`` and its cycle does not count. The split scale (m, e and
-the bias) is registered at every clock edge, enabled or not, and stage 4
+After a seed load, ``noise_valid`` is raised in the sixth cycle, that is
+after five clock edges, because the seeded state is dropped and four
+stages follow it. After a reset it is raised one cycle later, because the
+load of seed 0 takes the first edge. The split
+scale (m, e and the bias) is registered at every clock edge, and stage 4
 uses that register. A new ``scale`` therefore applies from the first
-sample presented at an enabled edge at least one cycle after the change.
+sample presented at an edge at least one cycle after the change.
 The three multiplies each have a stage of their own.
 
 Verification
@@ -234,7 +240,8 @@ Verification
 (``dv/model/gng_model.py``) on generators of 1, 4 and 32 lanes and compares
 every sample bit for bit. The stimulus has random gaps in ``enable``, seed
 loads with ``enable`` high and low and back to back, scale changes
-including 0 and 0xFFFF, and a reset in mid-run. The vectors are written by
+including 0 and 0xFFFF, and a reset in mid-run with a stretch before the
+next seed load. The vectors are written by
 ``python3 dv/model/gng_model.py`` into ``dv/tests/cases/gng``.
 
 ``dv/tests/test_gng.py``, run by ``make py-tests``, works on samples
@@ -279,30 +286,36 @@ fixes the layout build's configuration (4 lanes, so 8 samples):
    syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1
 
 Slack is setup at WC and hold at BC, post-synthesis with an ideal clock.
-The earlier design had a 14 x 16 scale multiply, a full 12 x 11 slope
-multiply and 37-bit table entries.
+The rows follow the design's steps. The first had a 14 x 16 scale
+multiply, a full 12 x 11 slope multiply and 37-bit table entries. The
+second added the truncated products, the floating-point scale stage and
+the narrower table. The third runs the pipeline at every edge and drops
+the reset of the generator states.
 
 ===================  =======  ==========  ==============  =============
-Design               Cells    Per sample  WC setup slack  BC hold slack
+Step                 Cells    Per sample  WC setup slack  BC hold slack
 ===================  =======  ==========  ==============  =============
-earlier              37,247   4,656       +1,090.4 ps     +47.2 ps
-current              28,154   3,519       +1,312.9 ps     +47.2 ps
+first                37,247   4,656       +1,090.4 ps     +47.2 ps
+second               28,154   3,519       +1,312.9 ps     +47.2 ps
+third                25,857   3,232       +1,328.0 ps     +36.7 ps
 ===================  =======  ==========  ==============  =============
 
-Of the 3,519 cells of a sample, 1,988 are the inverse-CDF core and 1,531
-the uniform generator, the scale stage and the output register.
+Of the 3,232 cells of a sample, 2,022 are the inverse-CDF core and 1,210
+the uniform generator, the scale stage and the output register. The flow
+gives the same count for the same RTL, but three runs with the same
+inverse-CDF core and changes only in the seed load and reset gave between
+14,912 and 16,176 cells for its eight copies, so differences of a few
+percent are not resolved.
 
 Limitations
 -----------
 
-- A sample costs about 3,500 cells, against an aim of 2,500. Each part
+- A sample costs about 3,200 cells, against an aim of 2,500. Each part
   mapped alone by Yosys with the flow's ABC script (a side run, not a make
   target) gives about 700 cells for the coefficient table, 590 for the
   uniform generator, 300 for the leading-zero count and normalizing shift,
-  and 760 for the slope and curvature multiplies with their subtracts.
-  Every pipeline register also needs a hold multiplexer for ``enable``,
-  because the library has no enable flip-flop and clock gates are not
-  used.
+  and 760 for the slope and curvature multiplies with their subtracts
+  (figures of the second step).
 - The streams are taus88 sequences from states that differ by fixed masks.
   Because the generator is linear over GF(2), the XOR of two streams is the
   same sequence whatever the seed. That sequence is itself a taus88 stream,

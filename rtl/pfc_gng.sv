@@ -29,14 +29,30 @@ module pfc_gng #(
   end
 
   // REFILL COUNT
+  // The generator states have no reset. The first edge after a reset loads
+  // seed 0 in their place.
+  logic              boot_q;
+  logic              load;
+  logic [      31:0] load_seed;
   logic [FILL_W-1:0] fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      boot_q <= 1'b1;
+    end else begin
+      boot_q <= 1'b0;
+    end
+  end
+
+  assign load = seed_load || boot_q;
+  assign load_seed = seed_load ? seed : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fill_q <= '0;
-    end else if (seed_load) begin
+    end else if (load) begin
       fill_q <= '0;
-    end else if (enable && fill_q != FILL_W'(FILL)) begin
+    end else if (fill_q != FILL_W'(FILL)) begin
       fill_q <= fill_q + 1'b1;
     end
   end
@@ -85,6 +101,9 @@ module pfc_gng #(
   end
 
   // SAMPLES
+  // Every stage advances at every edge, and enable only gates noise_valid.
+  // The library has no enable flip-flop, so a hold would cost a multiplexer
+  // on each of the 180 or so registers of a sample.
   for (genvar i = 0; i < SAMPLES; i++) begin : g_sample
     logic [           31:0] uniform;
     logic                   sign;
@@ -96,16 +115,13 @@ module pfc_gng #(
         .STREAM(i)
     ) u_urng (
         .clk(clk),
-        .rst_n(rst_n),
-        .enable(enable),
-        .seed_load(seed_load),
-        .seed(seed),
+        .seed_load(load),
+        .seed(load_seed),
         .uniform(uniform)
     );
 
     pfc_gng_icdf u_icdf (
         .clk(clk),
-        .enable(enable),
         .uniform(uniform),
         .sign(sign),
         .magnitude(magnitude)
@@ -126,7 +142,7 @@ module pfc_gng #(
     assign rounded = product[PRODUCT_W-1:BASE_SHIFT] >> exponent_q;
 
     always_ff @(posedge clk) begin
-      if (enable) noise[i] <= sign ? -rounded : rounded;
+      noise[i] <= sign ? -rounded : rounded;
     end
   end
 
@@ -140,7 +156,7 @@ module pfc_gng #(
   else $error("pfc_gng: noise valid while disabled");
 
   a_seed_load_refills :
-  assert property (@(posedge clk) disable iff (assert_off) seed_load |=> !noise_valid)
+  assert property (@(posedge clk) disable iff (assert_off) load |=> !noise_valid)
   else $error("pfc_gng: noise valid straight after a seed load");
 
   a_fill_range :
@@ -148,6 +164,12 @@ module pfc_gng #(
   else $error("pfc_gng: refill count out of range");
 
   for (genvar i = 0; i < SAMPLES; i++) begin : g_check
+    a_state_allowed :
+    assert property (@(posedge clk) disable iff (assert_off || boot_q)
+        g_sample[i].u_urng.state_q[0][31:1] != '0 && g_sample[i].u_urng.state_q[1][31:3] != '0
+        && g_sample[i].u_urng.state_q[2][31:4] != '0)
+    else $error("pfc_gng: stream %0d reached a forbidden state", i);
+
     a_rounded_range :
     assert property (@(posedge clk) disable iff (assert_off) !g_sample[i].rounded[15])
     else $error("pfc_gng: sample %0d out of range", i);

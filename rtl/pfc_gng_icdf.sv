@@ -3,7 +3,6 @@ module pfc_gng_icdf
   import pfc_gng_table::*;
 (
     input  logic                   clk,
-    input  logic                   enable,
     input  logic [           31:0] uniform,
     output logic                   sign,
     output logic [MAGNITUDE_W-1:0] magnitude  // unit normal, LSB 2^-11
@@ -52,11 +51,9 @@ module pfc_gng_icdf
   assign normalized = address << octave;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      sign_s1_q   <= uniform[31];
-      octave_s1_q <= octave;
-      key_s1_q    <= normalized[ADDRESS_W-2-:KEY_W];
-    end
+    sign_s1_q   <= uniform[31];
+    octave_s1_q <= octave;
+    key_s1_q    <= normalized[ADDRESS_W-2-:KEY_W];
   end
 
   // COEFFICIENTS AND SLOPE
@@ -77,12 +74,10 @@ module pfc_gng_icdf
   assign curve_s1  = coeff_s1.c2 * offset_s1[OFFSET_W-1-:HIGH_W];
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      sign_s2_q   <= sign_s1_q;
-      index_s2_q  <= index_s1;
-      slope_s2_q  <= coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
-      offset_s2_q <= offset_s1;
-    end
+    sign_s2_q   <= sign_s1_q;
+    index_s2_q  <= index_s1;
+    slope_s2_q  <= coeff_s1.c1 - C1_W'(curve_s1[CURVE_W-1:HIGH_W]);
+    offset_s2_q <= offset_s1;
   end
 
   // VALUE
@@ -101,10 +96,8 @@ module pfc_gng_icdf
   assign y_s2 = c0_s2 - Y_W'(product_s2[PRODUCT_W-1:OFFSET_W]);
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      sign_s3_q      <= sign_s2_q;
-      magnitude_s3_q <= y_s2[Y_W-1:GUARD_W];
-    end
+    sign_s3_q      <= sign_s2_q;
+    magnitude_s3_q <= y_s2[Y_W-1:GUARD_W];
   end
 
   assign sign = sign_s3_q;

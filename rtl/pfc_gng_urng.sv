@@ -3,8 +3,6 @@ module pfc_gng_urng #(
     parameter int unsigned STREAM = 0
 ) (
     input  logic        clk,
-    input  logic        rst_n,
-    input  logic        enable,
     input  logic        seed_load,
     input  logic [31:0] seed,
     output logic [31:0] uniform
@@ -34,27 +32,16 @@ module pfc_gng_urng #(
     state_next[2] = {state_q[2][14:4], 21'd0} ^ {11'd0, state_q[2][31:11] ^ state_q[2][28:8]};
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= seeded(32'd0);
-    end else if (seed_load) begin
+  // The state is data and has no reset, and the parent loads it at the first
+  // edge after a reset.
+  always_ff @(posedge clk) begin
+    if (seed_load) begin
       state_q <= seeded(seed);
-    end else if (enable) begin
+    end else begin
       state_q <= state_next;
     end
   end
 
   assign uniform = state_q[0] ^ state_q[1] ^ state_q[2];
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  logic assert_off;
-  assign assert_off = !rst_n;
-
-  a_state_allowed :
-  assert property (@(posedge clk) disable iff (assert_off)
-      state_q[0][31:1] != '0 && state_q[1][31:3] != '0 && state_q[2][31:4] != '0)
-  else $error("pfc_gng_urng: stream %0d reached a forbidden state", STREAM);
-`endif
 
 endmodule

@@ -9,7 +9,7 @@ TABLE_SV = ROOT / "rtl" / "pfc_gng_table.sv"
 
 WORD = 0xFFFF_FFFF
 FORCED = (1 << 31, 1 << 30, 1 << 29)
-FILL = 5          # enabled cycles from a seed load to the first valid sample
+FILL = 5          # clock edges from a seed load to the first valid sample
 MANTISSA_W = 10   # significant bits of the scale
 SCALE_CUT = 11    # scale-product columns left out of the sum
 BASE_SHIFT = 9    # 2^-11 times the mantissa LSB, down to 2^-4
@@ -98,7 +98,9 @@ class Gng:
         self.reset()
 
     def reset(self):
+        # The generator states have no reset, and the first edge after it loads seed 0.
         self.load(0)
+        self.boot = True
         self.scale = 0
 
     def load(self, seed):
@@ -123,9 +125,10 @@ class Gng:
             return False, None
         valid = bool(enable) and self.edges >= FILL
         noise = self.noise
-        if seed_load:
-            self.load(seed)
-        elif enable:
+        if seed_load or self.boot:
+            self.load(seed if seed_load else 0)
+            self.boot = False
+        else:
             self.edges += 1
             if self.edges >= FILL - 1:
                 index = self.edges - (FILL - 1)
@@ -143,7 +146,7 @@ def stimulus(rng, cycles):
         roll = rng.random()
         rst = 1 if cycle in (cycles // 2, cycles // 2 + 1) else 0
         enable = 0 if roll < 0.2 else 1
-        seed_load = 1 if rng.random() < 0.03 or cycle in (40, 41, 150) else 0
+        seed_load = 1 if rng.random() < 0.03 or cycle in (2, 40, 41, 150, cycles // 2 + 12) else 0
         if seed_load:
             seed = rng.choice([0, 0xFFFF_FFFF, 0x8000_0000, rng.getrandbits(32)])
         if rng.random() < 0.05:

@@ -100,14 +100,12 @@ module tb_pfc_gng;
   endtask
 
   // INVERSE-CDF SWEEP
-  logic                   sweep_enable = 1'b0;
   logic [           31:0] sweep_uniform = '0;
   logic                   sweep_sign;
   logic [MAGNITUDE_W-1:0] sweep_magnitude;
 
   pfc_gng_icdf u_sweep (
       .clk(clk),
-      .enable(sweep_enable),
       .uniform(sweep_uniform),
       .sign(sweep_sign),
       .magnitude(sweep_magnitude)
@@ -119,7 +117,6 @@ module tb_pfc_gng;
   task automatic sweep_one(input logic [30:0] address);
     @(negedge clk);
     sweep_uniform = {1'b0, address};
-    sweep_enable  = 1'b1;
     sweep_queue.push_back({1'b0, address});
     #1;
     if (sweep_queue.size() > CORE_STAGES) begin
