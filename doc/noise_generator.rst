@@ -305,7 +305,10 @@ the uniform generator, the scale stage and the output register. The flow
 gives the same count for the same RTL, but three runs with the same
 inverse-CDF core and changes only in the seed load and reset gave between
 14,912 and 16,176 cells for its eight copies, so differences of a few
-percent are not resolved.
+percent are not resolved. The free-running pipeline alone, with the states
+still reset, gave 25,752 cells. Dropping the state reset then took the
+rest of the generator from 10,520 to 9,681 cells, while the unchanged cores
+rose from 15,232 to 16,176.
 
 Limitations
 -----------
