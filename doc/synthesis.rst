@@ -49,17 +49,24 @@ RAM macros
 ----------
 
 The RTL is read with the define ``PFC_ASAP7_MACROS``, and the layout top
-also gets ``PFC_ASAP7_LAYOUT`` from ``config.mk``. The defines set the
+and the layout blocks also get ``PFC_ASAP7_LAYOUT`` from ``config.mk``. The defines set the
 default of the ``MACRO_MIN_BITS`` parameter of ``pfc_ram_sp`` and
 ``pfc_ram_1r1w``, so no other unit changes between builds:
 
-=================================  ======================  ============
-Build                              Defines                 Macros from
-=================================  ======================  ============
-Simulation, lint, ``make elab``    none                    never
-Default build and unit tops        ``PFC_ASAP7_MACROS``    4,097 bits
-Layout build (``pfc_top_layout``)  ``PFC_ASAP7_LAYOUT``    512 bits
-=================================  ======================  ============
+=======================================  ======================  ============
+Build                                    Defines                 Macros from
+=======================================  ======================  ============
+Simulation, lint, ``make elab``          none                    never
+Default build and unit tops              ``PFC_ASAP7_MACROS``    4,097 bits
+Layout build (``pfc_top_layout``) and    ``PFC_ASAP7_LAYOUT``    512 bits
+layout blocks (``pfc_pnr_*``)
+=======================================  ======================  ============
+
+Two users lower the threshold of their own instances in the default
+build, so that arrays that each sit below 4,097 bits still go to
+fakeregfile tiles: the table reader copies of ``pfc_tbl_copy`` from 1,024
+bits (one fakeregfile_128x64 tile each) and the descriptor entries of
+``pfc_desc_q`` from 512 bits.
 
 Arrays that are not written through the wrappers are inferred memories,
 and the flow refuses them above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits by
@@ -260,6 +267,32 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - Run time
      - Peak memory
      - Command
+   * - ``pfc_top``
+     - main at e9ab2ef (registered descriptor head, time line with its own
+       read pointer, every RAM hold kept)
+     - 2,920,195 (2,658)
+     - 843,133
+     - -2,402.6
+     - 1 h 03 min 54 s
+     - 7.2 GB
+     - ``make synth``
+   * - ``pfc_syn_rmrx``
+     - 6cf154b (LLR input before the shorter loop)
+     - 31,959 (3)
+     -
+     - -2,298.4
+     -
+     -
+     - ``syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"``
+   * - ``pfc_syn_rmrx``
+     - e772454 (beat control words in the buffer RAM, consume by lookup,
+       logarithmic window shift)
+     - 30,780 (3)
+     -
+     - -101.0
+     -
+     -
+     - as above
    * - ``pfc_top_layout``
      - main at 6cf154b (RAM wrappers with the ``READ_HOLD`` parameter,
        every hold kept)
@@ -398,9 +431,46 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-The default build at 9adbc25 has 2,878,578 standard cells and 2,658
-macros. The TNS is -12,334,886 ps, and hold before clock tree synthesis is
--2.3 ps at BC. By unit:
+The default build at e9ab2ef has 2,920,195 standard cells and 2,658
+macros, with a TNS of -10,296,002 ps and a hold slack of -2.3 ps at BC
+before clock tree synthesis. Synthesis took 1 h 03 min 54 s with a 7.2 GB
+peak, on a machine shared with eight other jobs. The 30 worst endpoints
+are all in the LLR input. The worst path runs from the window count of
+``pfc_rmrx_buf`` through the decision of ``pfc_rmrx_step`` into the
+no-descriptor count of ``pfc_rmrx_bind`` (-2,402.6 ps), and the rest end
+in the beat control words of ``pfc_rmrx_buf`` (-2,253.7 ps). The
+descriptor-head family of 9adbc25 is gone. ``syn/paths.sh`` was not run
+on this netlist, so failing endpoints outside the 30 reported are not
+grouped. By unit:
+
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dec_core``       2,095,623    2,592
+``pfc_bist``           322,742      0
+table copies           283,635      0
+``pfc_rmrx``           74,847       9
+``pfc_enc``            48,221       0
+``pfc_dout``           41,851       2
+``pfc_cmpl_q`` x 2     18,192       0
+``pfc_desc_q`` x 2     15,488       0
+``pfc_regs``           7,542        0
+table host copy        1,169        16
+``pfc_time`` RAM       3,606        39
+other                  7,279        0
+total                  2,920,195    2,658
+=====================  ===========  =======
+
+Since this run the table copies and the descriptor entries have moved into
+fakeregfile tiles (``pfc_tbl`` synthesized alone at the default
+configuration is 3,316 cells and 33 macros, +859.1 ps), every processor RAM
+has lost its read hold, the noise generator is about 30% smaller and the
+LLR-input loop is shorter (``pfc_syn_rmrx`` from -2,298.4 ps to -101.0 ps).
+The full build has not been run again with these changes.
+
+The earlier run at 9adbc25 had 2,878,578 standard cells and 2,658
+macros, a TNS of -12,334,886 ps and a hold slack of -2.3 ps at BC before
+clock tree synthesis. By unit:
 
 =====================  ===========  =======
 Unit                   Cells        Macros
