@@ -48,7 +48,8 @@ def read_trace(path):
         cycle, kind = int(parts[0]), parts[1]
         fields = [int(x, 16) for x in parts[2:]]
         if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
-            # Setting a soft reset takes effect after the data transfers of the B cycle, a release before.
+            # A soft reset that is set sorts after the other transfers of its B cycle, a release before them.
+            # The bit is already 1 in that cycle, so the LLR beats of the cycle are ignored (see on_llr).
             kind = "AXWC"
         events.append((cycle, ORDER.get(kind, len(ORDER)), number, kind, fields))
     events.sort()
@@ -66,6 +67,7 @@ class Checker:
         self.plus = read_args(folder)
         self.seed = self.plus.get("SEED", self.plus.get("verilator+seed", "?"))
         self.trace = read_trace(trace)
+        self.dec_srst_set = {cycle for cycle, _, _, kind, fields in self.trace if kind == "AXWC" and fields[1] & 2}
         self.enc = pm.EncoderPath(cfg)
         self.dec = pm.DecoderPath(cfg)
         self.regs = pm.Registers(cfg, [self.enc, self.dec])
@@ -93,6 +95,10 @@ class Checker:
 
     def defer(self, cycle, what, check):
         self.deferred.append((cycle, what, check))
+
+    def on_llr(self, cycle, fields):
+        if cycle not in self.dec_srst_set:
+            self.dec.llr(cycle, *fields[:3])
 
     # host
     def on_axw(self, cycle, addr, data, resp):
@@ -572,7 +578,7 @@ class Checker:
             "CSTEP": lambda c, f: self.on_cstep(c, *f[:3]),
             "CSTALL": lambda c, f: None,
             "CLOW": lambda c, f: None,
-            "LLR": lambda c, f: self.dec.llr(c, *f[:3]),
+            "LLR": self.on_llr,
             "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
             "DSTALL": lambda c, f: None,
             "RST": lambda c, f: self.on_rst(c, f[0]),
