@@ -386,7 +386,8 @@ module pfc_rmrx_bind #(
 
   // A frame with no descriptor whose drop goes on when a soft reset starts
   // has had its beats dropped already, also those still on their way through
-  // the window and the arrival stages, so they count as well.
+  // the window and the arrival stages, so they count as well. The same holds
+  // for a frame start in the arrival stages that can meet no descriptor.
   always_comb begin
     logic counted;
     counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
