@@ -740,8 +740,10 @@ holding its frame's last bit is taken (one cycle later for the second of two
 frames ending in one beat). A frame whose record has not completed when an
 encoder soft reset starts is aborted, even if its last beat was taken. A
 decoder record completes in the cycle after the output FIFO write of its
-frame's last step, so a decoder soft reset that
-starts at the edge of that write aborts it.
+frame's last step. A decoder soft reset aborts every record whose last step
+has not been written when DEC_SRST first reads 1, because no FIFO write
+takes place while DEC_SRST is 1. A record whose last step was written in
+the cycle before completes as usual, in the first cycle of the reset.
 
 Errors
 ------

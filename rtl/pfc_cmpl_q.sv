@@ -103,13 +103,12 @@ module pfc_cmpl_q #(
   assign pop_accept = pop && head_ready;
 
   // Late reports for entries no longer pending are ignored, so a report racing a soft reset
-  // cannot complete a record twice. A done that meets the first cycle of a soft reset loses to
-  // the abort, because its record had not completed when the reset started.
+  // cannot complete a record twice.
   always_comb begin
     done_hit = '0;
     drop_hit = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      done_hit[i] = done_valid && !abort_pending && (done_record == RECORD_W'(i)) && pending[i];
+      done_hit[i] = done_valid && (done_record == RECORD_W'(i)) && pending[i];
       drop_hit[i] = drop_valid && (drop_record == RECORD_W'(i)) && pending[i] && !done_hit[i];
     end
     abort_hit = abort_pending ? (pending & ~done_hit & ~drop_hit) : '0;

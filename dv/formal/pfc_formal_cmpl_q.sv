@@ -126,11 +126,11 @@ module pfc_formal_cmpl_q #(
   assign oldest = order[0];
 
   always_comb begin
-    made_by_done  = '0;
-    made_by_drop  = '0;
-    made_by_abort = abort_pending ? pending : '0;
+    made_by_done = '0;
+    made_by_drop = '0;
     if (done_valid) made_by_done[done_record] = 1'b1;
     if (drop_valid) made_by_drop[drop_record] = 1'b1;
+    made_by_abort = abort_pending ? (pending & ~made_by_done & ~made_by_drop) : '0;
     made_now = made_by_abort | made_by_done | made_by_drop;
   end
 
@@ -170,8 +170,9 @@ module pfc_formal_cmpl_q #(
 
   // PORT CONTRACT
   // Notes and drops come only from a path out of soft reset. A done meets
-  // the soft reset only with DONE_MEETS_ABORT, and the record must then be
-  // aborted, because it had not completed when the reset started. The counts are within the widths
+  // the soft reset only with DONE_MEETS_ABORT. Its frame's last step was
+  // written before the reset started, so the record completes with the
+  // done's status and counts. The counts are within the widths
   // a frame reaches, and the RAM's one write port takes either a note or a
   // done with counts in a cycle.
   logic assume_reserve;
