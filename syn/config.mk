@@ -42,6 +42,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
+# The resizer's buffers can land in pockets between macro halos, from which
+# the default window of detailed placement (500 sites, 100 rows) finds no
+# free site, so the window is widened.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
 export MACRO_PLACE_HALO = 2 2
 
 # LAYOUT HOOKS
