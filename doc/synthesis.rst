@@ -775,49 +775,42 @@ was not run on this netlist.
 Known issues
 ------------
 
-- The layout build at 6cf154b misses 333 MHz by 935.2 ps after synthesis.
-  The worst path runs from the window count of ``pfc_rmrx_buf`` to the
-  no-descriptor count of ``pfc_rmrx_bind``, as at 2c2a0fb (-462.9 ps),
-  where every failing endpoint started at that window count (see Failing
-  paths).
-- The full build at 9adbc25 misses 333 MHz by 2,880.7 ps on the
-  descriptor-head family, which the registered descriptor head removes in
-  the layout build. The full build has not been run since. Its time line
-  also failed by 270.9 ps on the write pointer, which drives the addresses
-  of 39 macro tiles. The separate read pointer clears it when the time
-  line is synthesized alone, but not yet in the full build.
+- The full build at e9ab2ef misses 333 MHz by 2,402.6 ps after synthesis,
+  on the LLR-input loop from the window count of ``pfc_rmrx_buf`` through
+  the decision of ``pfc_rmrx_step`` (see Full build). The shorter loop now
+  on main brings the LLR input alone to -101.0 ps (``pfc_syn_rmrx``), so
+  it still misses, and the full build has not been run with it.
+- The layout build at 6cf154b misses 333 MHz by 935.2 ps after synthesis,
+  on the same loop. ``make synth-layout`` has not been run since the
+  shorter loop landed.
+- The LLR input is 30,780 cells at the layout configuration, against an
+  aim of 10,000. Its window shift of 64-bit halves takes most of them.
 - Post-synthesis slack on the paths of 70 to 100 cells through
   ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
   moved by 315 ps.
-- The timing report of the default build needs 12 GB, more than the
-  8 GB budgeted for a full run on a shared machine.
-- The layout build is 161,246 cells, past what one routed run takes, so
-  it is placed and routed block by block. The largest block,
-  ``pfc_dec_core``, is 45,908 cells.
+- The timing report of the default build needs about 12 GB.
 - ``make gate-scenario`` fails at cycle 1418 on an X from
   ``dec_head_lost`` (see Gate level).
 - A path that runs through two layout blocks is timed only after
   synthesis, in the whole layout build (see Layout).
-- The default build keeps the 17 reader copies of the code tables in flops
-  (281,000 cells), because each is below the 4,097-bit macro threshold.
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
   modules above 20,000 NAND2 equivalents, which merges ``pfc_len_mod`` into
   its parent.
-- The fakeregfile read-during-write behavior and the ``wmask_in``
-  polarity are assumed, and ``pfc_dline`` and the DM store of
-  ``pfc_dproc`` depend on the former (see Read during write).
+- The ``wmask_in`` polarity of the fakeregfile macros is assumed (see
+  Read during write).
 
 Not run
 -------
 
-- Placement and routing of ``pfc_dec_core``, ``pfc_bist``, ``pfc_rmrx``,
-  ``pfc_tbl``, ``pfc_sched``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs``.
-  Only ``pfc_time`` and ``pfc_rmtx`` have been routed (see Layout).
-- ``make gate-reset`` on the netlist of 6cf154b.
-- The full build with the registered descriptor head. The last full run is
-  at 9adbc25, before that change.
-- A complete ``make synth`` with the present ``timing.tcl``. Its timing
-  step has only been run alone on the netlist of 9adbc25.
+- Placement and routing of ``pfc_bist``, ``pfc_rmrx``, ``pfc_tbl``,
+  ``pfc_sched``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` (see Layout
+  results for the blocks that were run).
+- ``make synth`` and ``make synth-layout`` on the final RTL. The last full
+  build is at e9ab2ef and the last layout build at 6cf154b, both before the
+  shorter LLR-input loop, the hold-free RAM readers, the table copies in
+  tiles and the smaller noise generator.
+- ``syn/paths.sh`` on the netlist of e9ab2ef.
+- ``make gate-reset`` since the netlist of 2c2a0fb.

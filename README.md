@@ -35,21 +35,23 @@ the noise generator, `doc/synthesis.rst` the synthesis setup and figures, and
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab formal mutants
+make lint test coverage-report elab formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the default build (`pfc_top`) and the layout build (`pfc_top_layout`: 4 lanes, 2 processors, m_max 32) |
-| `test` | unit testbenches (`tb_pfc_rmrx` on seeds 1 to 64), the Python checks of the tables, the reference model, the test-path model and the noise generator (SciPy on samples captured from RTL simulation), and the top-level tests (register and table tests in SystemVerilog, scenarios checked bit for bit by the reference model on the simulation trace) |
-| `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net; cone checks that the encoder-path stream outputs (`tx_info_tready`, `tx_coded_*`) come straight from flops and that no tag or length bit of the descriptor head reaches `dec_head_bind` or `dec_head_lost` in the same cycle |
-| `formal` | SymbiYosys proof that no pre-store or post-store bank gets two accesses in a cycle, for any table contents (`formal-deep` adds a longer bounded check outside CI) |
+| `test` | unit testbenches (`tb_pfc_rmrx` on seeds 1 to 64), the Python checks of the tables, the reference model, the test-path model and the noise generator (SciPy on samples captured from RTL simulation), and the top-level tests (register, table and length-limit tests in SystemVerilog, scenarios checked bit for bit by the reference model on the simulation trace, and a concurrent check of every decoded beat's latency). Every simulation is built once, with line and branch coverage |
+| `coverage-report` | line and branch coverage of `rtl/` from the runs of `make test`, with the exclusions of `dv/coverage/exclusions.txt`, and the cover points of the test plan; fails below 90%, on a missed cover point, a missing or unparsed coverage file or an exclusion that matches nothing |
+| `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net; cone checks that the encoder-path stream outputs and the AXI4-Lite responses come straight from flops and that no tag or length bit of the descriptor head reaches `dec_head_bind` or `dec_head_lost` in the same cycle |
+| `formal` | SymbiYosys: no pre-store or post-store bank gets two accesses in a cycle, from the controller into processor 0 (abc pdr, unbounded) and for one processor under the controller's guarantee on its input word (k-induction, unbounded), which covers the chain by induction; the descriptor and completion queues lose, duplicate and reorder nothing (unbounded at depth 4 for the counts and at depth 2 for the tracked entries, and a bounded check of depth 8 for a completion that meets a soft reset) |
 | `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, or by a proof from reset with sby for a changed reset value) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
 
 Tests run on fixed seeds with assertions on and random initial state
 (Verilator `--x-initial unique`, `+verilator+rand+reset+2`). Python needs
 the pinned packages of `dv/model/requirements.txt`. `.ci/run` installs them
-and runs the test command.
+and ccache (which the mutant builds share), and runs the test command.
+`COVERAGE=0` builds the simulations without coverage.
 
 These targets run outside CI:
 
@@ -57,10 +59,12 @@ These targets run outside CI:
 |---|---|
 | `sweep` | three decoder scenarios (loopback, binding, rates) on each of eleven further builds |
 | `regress SEEDS=N` | random traffic of every kind (soft resets, overruns, output FIFO overflows, lost descriptors) on N seeds over four small builds |
+| `coverage` | `make test` followed by `make coverage-report` |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
-| `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads (ID, BUILD0, the latencies) and both soft resets; run `make synth-layout` first |
-| `coverage` | line and branch coverage of `rtl/` over the unit testbenches and the top-level tests of `COVER_BUILDS`, with the exclusions of `dv/coverage/exclusions.txt`, and the cover points of the test plan (about 50 minutes on the three small builds) |
+| `pnr`, `pnr-report` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), and the routed figures of every block |
+| `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads and both soft resets |
+| `gate-scenario` | the same netlist running one layout-build scenario (`GATE_SCENARIO`, default `small_dec_active`), checked by the reference model |
 | `python3 dv/model/tail_study.py` | error rate against Eb/N0 for tail extensions of 0, M/2 and M (about 40 minutes) |
 | `python3 dv/model/accuracy.py` | the full fixed-point against floating-point study (`make test` runs `--quick`) |
 
@@ -73,6 +77,12 @@ Top-level builds (lanes, processors, m_max, t_max):
 
 Together they cover lanes 1, 4 and 32, every processor count from 1 to 12
 and m_max 16, 32, 64 and 128. The decoder unit tests add 1 to 3 processors.
+
+The full-size design is synthesized and timed (`make synth`). Place and
+route runs on the layout build (4 lanes, 2 processors, m_max 32, t_max 16)
+from the same configuration and constraints, unit by unit, each unit as its
+own top (`make pnr`), because the whole layout build is about three times
+what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 
 ## Features
 
@@ -89,18 +99,18 @@ and m_max 16, 32, 64 and 128. The decoder unit tests add 1 to 3 processors.
   two-stage offset min-sum check node, graph-colored single-port pre-store
   banks, a steered post store and a CN-to-VN bypass; inactive processors are
   pure delays of the same length
-- LLR input in registered stages (halves queue, frame binding by tag one
-  step ahead, step assembly with the bound descriptor's rate, slot issue),
-  with a packing allowance in the slot rule and the extra delay reported in
-  TUSER
+- LLR input in registered stages (halves queue with its beat control words
+  in RAM, frame binding by tag one step ahead, step assembly with the bound
+  descriptor's rate, slot issue), with a packing allowance in the slot rule
+  and the extra delay reported in TUSER
 - output FIFO in RAM behind a registered port stage, whose overflow drops and
-  closes only the frame concerned; every stream port is registered toward
-  the internal state
+  closes only the frame concerned, with closing beats marked in the wait
+  field; every stream port is registered toward the internal state
 - test path: PRBS-7/15/23/31 source restarted per frame from seed and tag,
   PRBS checker with 48-bit bit, error and frame counters, CRC-32 signatures
   of all four streams, Gaussian noise generator of 2L samples per cycle
-  (piecewise-quadratic inverse CDF, tails to 6.3 sigma) and a loopback from
-  coded out to LLR in
+  (piecewise-quadratic inverse CDF, tails to 6.3 sigma, free-running
+  pipeline) and a loopback from coded out to LLR in
 - AXI4-Lite registers with interrupts, event counters, descriptor and
   completion queues, table windows, test-path registers and the latency
   readout; C header in `sw/pfc_regs.h`
