@@ -119,33 +119,35 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decoder latency L at the defaults | at most 1,700 cycles, constant | 1,616 cycles, the same for every decoded beat and marker; LAT_DEC_PORT reads 1,625 (D_RX 6, D_OUT 3) | `make test` (sv_regs and every decoded beat of the decoder scenarios) |
+| Decoder latency L at the defaults | at most 1,700 cycles, constant | 1,616 cycles, the same for every decoded beat and marker; LAT_DEC_PORT reads 1,625 (D_RX 6, D_OUT 3) | `make test` (sv_regs, the latency checker on every decoded beat and the trace checker) |
 | Encoder latency | at most 8 cycles, fixed | 5 cycles per full beat, 6 per partial beat | `make test` (every coded beat of the encoder scenarios) |
 | Throughput | one step per cycle in both directions, only tails idle | one step per cycle in both directions, also across chain boundaries at full line rate and for back-to-back one-step frames; a lost descriptor can hold the next frame back by one slot, which its wait field carries | `make test` (throughput checks of the trace checker, scenarios `full_rate`, `small_full_rate`, `dec_one_step`, `small_dec_one_step`) |
-| Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors) | `python3 dv/model/accuracy.py` (full run); `make test` runs `--quick` |
-| Noise generator variance | within 1% of the programmed value | +0.076%, +0.054%, +0.011% and +0.016% at K*sigma 0.75, 2, 8.5 and 40 (10^6 samples each) | `make test` (`dv/tests/test_gng.py` on RTL samples) |
-| Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.754 LSB (2^-11) over 120 segments, 294,912 addresses | `make test` (`dv/tests/test_gng.py`) |
+| Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors), measured on the reference model, which the RTL matches bit for bit | `python3 dv/model/accuracy.py` (full run, not repeated this round); `make test` runs `--quick` |
+| Noise generator variance | within 1% of the programmed value | +0.002%, +0.054%, -0.096% and +0.049% at K*sigma 0.75, 2, 8.5 and 40 (10^6 samples each) | `make test` (`dv/tests/test_gng.py` on RTL samples) |
+| Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.965 LSB | `make test` (`dv/tests/test_gng.py`) |
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
-| One access per pre-store bank per cycle | assertion and proof at small size | unbounded proof for one processor, bounded to depth 40 for two (lanes 1, m_max 16) | `make formal`, `make formal-deep` |
-| Top-level tests | all pass | 67 of 67 pass at 6338d8b (8 register and table tests, 59 scenarios at four builds), none listed as known issues | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 63 rows: 56 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb, before the last LLR-input and time-line changes (see known issues) | `make sweep` |
-| Random regression | all pass | 198 of 200 seeds pass on the RTL of 572dda7; regress_100 and regress_148 fail and are listed as known issues | `make regress SEEDS=200` |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 545 of 545 (100%) and branches 772 of 786 (98.2%) on the unit testbenches and the three small builds at 629a6f4; the top-level tests alone at bf6def2 give 99.6% and 97.3%; the default build is not measured, and the final RTL is not measured | `make coverage COVER_BUILDS="4,2,32,16 1,1,16,8 4,3,64,32"` (and `COVER_ARGS=--top-only`) |
-| Cover points of the test plan | all hit | 33 of 35; a frame at the 2^24 - 1 step limit and a push refused for a full descriptor queue are not hit | `make coverage` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, through both soft resets, with the register reads as specified (LAT_DEC 84, LAT_DEC_PORT 93), on the netlist of `make synth-layout` at 2c2a0fb | `make gate-reset` |
-| Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis, one processor at the default configuration, worst path in the first check-node stage | `syn/synth.sh pfc_syn_dproc` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,881 ps after synthesis at 9adbc25 (2,878,578 standard cells, 2,658 macros), on the descriptor-head path that the registered descriptor head has since removed; not run again (see known issues) | `make synth` |
-| Layout build, cells | at most 60,000 standard cells | 162,668 standard cells and 144 macros at 2c2a0fb, 2.7 times the budget (see known issues) | `make synth-layout` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | -463 ps after synthesis at 2c2a0fb, all in the window shift of the LLR input (see known issues) | `make synth-layout` |
+| One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
+| Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
+| Top-level tests | all pass | CI_TOP | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | CI_MUT | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | CI_COV | `make test coverage-report` |
+| Cover points of the test plan | all hit | CI_CP | `make test coverage-report` |
+| CI run time | about half an hour | CI_TIME | `bash .ci/run` |
+| Random regression | all pass | REGRESS | `make regress SEEDS=200` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb; not run on the final RTL | `make sweep` |
+| Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
+| Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -101.0 ps and 30,780 cells (from -2,298.4 ps and 31,959 cells) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,402.6 ps after synthesis at e9ab2ef (2,920,195 standard cells, 2,658 macros, 1 h 04 min, 7.2 GB), all 30 worst endpoints on the LLR-input loop; not run on the final RTL | `make synth` |
+| Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | PNR_FIG | `make pnr BLOCK=...`, `make pnr-report` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the netlist of 2c2a0fb; not run since | `make gate-reset` |
+| Gate-level scenario of the layout build | passes, checked by the model | fails at cycle 1418 of `small_dec_active` on the netlist of 6cf154b (see known issues) | `make gate-scenario` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
 through the LLR input's decision stage moves by a few hundred ps between
-runs of unchanged RTL. Place and route has not been run. It is meant for the
-layout build (4 lanes, 2 processors, m_max 32) from the same configuration
-and constraints, but that build is still about three times the size one
-layout run takes.
+runs of unchanged RTL.
 
 ### Tail extension
 
@@ -174,36 +176,36 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The layout build misses 333 MHz by 463 ps after `make synth-layout` at
-  2c2a0fb. Every failing endpoint starts at the window count of
-  `pfc_rmrx_buf` and passes the decision stage of `pfc_rmrx_step` into the
-  window shift (2,099 endpoints), the DEC_LOST counter and the completion
-  backlog. Binding and step assembly still decide in one cycle how many
-  halves leave the window. Registering that count before it steers the
-  shift is the planned cut. The descriptor-head path is gone.
-- The full default build missed 333 MHz by 2,881 ps after `make synth` at
-  9adbc25, on the descriptor-head path that is now registered, and has not
-  been run since. Its time line (`pfc_time`) also failed by 271 ps, because
-  the write pointer drove the addresses of 39 macro tiles and formed the read
-  address through its increment. The read pointer is now its own register
-  (`syn/synth.sh pfc_time` goes from -439 ps to +1,061 ps), but the full
-  build has not been run with it. Its timing report needs about 12 GB, and
-  the failing paths were grouped with `syn/paths.sh` on the same netlist.
-- The layout build is 162,668 standard cells after `make synth-layout` at
-  2c2a0fb, against a budget of 60,000. The noise generator alone is 36,845
-  cells at 4 lanes, each processor about 24,600, `pfc_rmrx_buf` 25,375 and
-  the scheduler 19,497. The build needs a smaller configuration or a unit
-  split before place and route.
-- The default build keeps the 17 reader copies of the code tables in flops
-  (281,000 cells after synthesis), because each is below the 4,097-bit macro
-  threshold of that build. `pfc_desc_q` keeps its eight entries in flops
-  (over 512 bits, so by the house rule they belong behind `pfc_ram_1r1w`).
-- `make regress SEEDS=200` fails on two seeds, listed in
-  `dv/tests/known_issues.txt`: NO_DESC misses the last one or two beats
-  dropped for want of a descriptor before a decoder soft reset. The
-  regression ran on the RTL of 572dda7, and the build sweep on 2c2a0fb.
-  Neither has been repeated since the time line's read pointer (and, for
-  the sweep, the last LLR-input changes) landed.
+- Timing at 333 MHz is not closed. The full build at e9ab2ef missed by
+  2,402.6 ps after synthesis, every reported endpoint on the LLR-input loop
+  (window count, decision, window shift). The reworked loop keeps the beat
+  control words in the buffer RAM and selects consume outcomes worked out in
+  advance, which brings the LLR input from -2,298.4 ps to -101.0 ps at the
+  layout configuration. It still closes the loop in one cycle. The planned
+  form, with the frame state registered beside the candidate outcomes and
+  each half carrying its distance to the next frame start from entry, is
+  not built. Neither `make synth` nor `make synth-layout` was run on the
+  final RTL.
+- The LLR input is 30,780 cells at the layout configuration, against an
+  aim of 10,000. The window shift of 64-bit halves takes most of it. Keeping
+  the LLRs in a ring read through a head pointer is the planned cut.
+- The noise generator is 3,232 cells per sample against an aim of 2,500,
+  after two reworks (narrower widths, a shared scale stage, a free-running
+  pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
+  the aim needs a cheaper shared uniform source or the scale folded into
+  the loopback quantizer.
+- Place and route: PNR_KNOWN
+- `make gate-scenario` fails on the netlist of 6cf154b. At cycle 1410
+  `dec_head_lost` goes X while the LLR window is empty and its unreset data
+  flops are still X. Whether this is X pessimism of the netlist or a
+  decision that reads window words beyond the count is not settled, and
+  the reworked LLR input has not been run at gate level.
+- The reset count of NO_DESC still gives up, and may count one beat short,
+  when a frame start with no descriptor sits in the arrival stages at a
+  decoder soft reset and no drop for want of a descriptor is running, when
+  the head is valid but pushed less than four cycles before, or when such a
+  frame start is in the unconsumed part of the window. No test reaches
+  these cases.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
@@ -211,40 +213,36 @@ These are open today. Each stays listed until it is fixed.
   this down.
 - AWREADY, WREADY and ARREADY pass one gate (AND with `rst_n`) after their
   flops, so that they are low in reset and high in the first cycle after
-  it. Every other output of the block comes straight from a flop, which
-  `make elab` checks for the encoder-path streams and the AXI4-Lite
-  responses.
-- The OFIFO_OVF event leaves `pfc_dout` unregistered, so a short path runs
-  from the FIFO's overflow decision into the counter and IRQ_STATUS of
-  `pfc_regs`.
-- The ASAP7 platform does not define what a fakeregfile read returns when
-  the same word is written at that edge, nor the polarity of `wmask_in`.
-  Its Liberty views are silent and the LEF is physical only. The wrappers
-  and macro models assume the old word, and `pfc_dline` and the DM store of
-  `pfc_dproc` depend on it.
+  it, which a flop alone cannot give with an asynchronous reset. Every
+  other output of the block comes straight from a flop.
+- The ASAP7 platform does not define the `wmask_in` polarity of the
+  fakeregfile macros. The wrappers drive it high, and the macro models
+  take a high bit as written. No unit depends on what a read of the word
+  written at the same edge returns (simulation returns X for it).
 - The layout build keeps only modules above 20,000 gates in synthesis,
   because ABC asserts on `pfc_len_mod` mapped alone at that configuration.
 - Test-path settings can be written only while both paths are in soft
   reset, so the noise level cannot change during a run.
 - The noise generator's taus88 streams are linear, so the XOR of two
   streams is the same sequence for every seed. No correlation is measured
-  (at most 0.0265), but the streams are not independent in a stronger sense.
+  (at most 0.027), but the streams are not independent in a stronger sense.
 - After a broken chain, masked edges count as erasures for m_max steps, and
   at rates 3/4 and 4/5 this leaves those steps uncorrected.
 - A dropped pre-store write leaves its word stale, so the decisions that
   depend on it are not defined. The step is counted and flagged.
-- The unbounded formal proof covers processor 0 only. Later processors are
-  covered by the bounded check and by the simulation assertion on every
-  bank.
-- Coverage is measured outside CI (about 50 minutes on the small builds)
-  and not on the default build. Two cover points are not hit, and nine
-  branches of the LLR input and three refusals of test-path register writes
-  were not reached at the last full measurement.
-- The gate-level reset check runs on the layout build only, with no stream
-  traffic, in a zero-delay simulation. Reset with every processor full
-  (DR-3) is checked in RTL simulation only. Place and route is not run.
-- `pfc_top.sv` has 617 lines without blanks and comments, nearly all of
-  them port connections of the unit instances.
+- The bank proofs run at lanes 1 and m_max 16 only, and the guarantee does
+  not cover pre-store bank indices at or above the bank count. The queue
+  proofs compare a few bits of each length, tag and count, and leave the
+  length remainder and period count to the random run.
+- tb_pfc_bist raises the noise generator's seed load between two clock
+  edges and drops it before the next, so that bench never loads a seed
+  into a running generator. The top-level loopback scenarios do, through
+  BIST_CTRL writes.
+- The latency checker of the testbench skips beats with err set or a
+  saturated wait, whose delay is not defined.
+- Coverage is measured on the four CI builds; CI_COV_NOTE
+- `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
+  of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
   instance, so units declare their struct type parameters with defaults from
   `pfc_pkg::pfc_types#(CFG)` and instances pass only `CFG`.
