@@ -259,8 +259,9 @@ against the requirements, this specification and the RTL as built.
      - The layout build is placed and routed block by block at its own
        parameters, from one configuration and one SDC, as the requirements
        allow past 40,000 cells. No block may exceed 55,000 cells.
-     - ``make pnr`` (block tops in ``syn/pnr``), with the routed figures
-       by block in the synthesis note
+     - ``make pnr`` (block tops in ``syn/pnr``), with the cells and the
+       routed figures by block in the synthesis note; not every block has
+       been routed
    * - DR-19
      - The LLR-input loop is cut with candidates chosen by the registered
        consume count alone. Two halves can be a running rate-1/2 frame
@@ -269,11 +270,17 @@ against the requirements, this specification and the RTL as built.
        must close short in the first case and the idle input must bind in
        the second, which a count cannot tell apart.
      - critical
-     - The frame state that decides a close or a bind is registered with
-       the candidate outcomes. Each half carries its distance to the next
-       frame start, so a drop run is one lookup.
+     - Planned: the frame state that decides a close or a bind is
+       registered with the candidate outcomes, and each half carries its
+       distance to the next frame start, so a drop run is one lookup. Built
+       so far: the beat control words sit in the buffer RAM, and the drop
+       runs, lost-descriptor lookups and overrun outcomes are worked out
+       for every consume count in advance and only selected, which leaves a
+       shorter loop that still closes in one cycle (see the synthesis note).
+       No candidate is chosen by the count alone.
      - scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
-       tb_pfc_rmrx on 64 seeds, and the LLR input's synthesis top
+       tb_pfc_rmrx on 64 seeds (``consume_two``, ``consume_two_jitter``),
+       and ``pfc_syn_rmrx``, which still misses 333 MHz by 101 ps
    * - DR-20
      - A forwarding register on the DM store returns v(t)'s message where
        check t needs v(t-M) when M equals m_max. A line ring that reads one
@@ -302,4 +309,4 @@ against the requirements, this specification and the RTL as built.
      - minor
      - Only queues already in flops may be made smaller. No depth was
        changed.
-     - ``make pnr`` cell counts by block
+     - ``make pnr PNR_STEP=synth`` cell counts by block
