@@ -730,6 +730,18 @@ from floorplan after the hold-buffer limit was lifted, ``pfc_rmtx`` at
 detailed routing after it was stopped to keep memory free for the full
 synthesis), and the run time counts each step once.
 
+``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
+45,908 cells) failed twice before routing. In the first run detailed
+placement (``3_5_place_dp``) left 8 buffers of the placement resizer
+without a legal site. They sit in pockets between macro halos that the
+default window of 500 sites and 100 rows cannot leave, so ``config.mk``
+now widens the window (``DETAIL_PLACEMENT_ARGS``). The second run, resumed
+from the resized placement with that window, placed every cell, but the
+legalization inside CTS, which takes no arguments, left 5 clock buffers
+without a site (``4_1_cts``). Wider macro halos, which close the pockets,
+are the next attempt; that run was started on the final RTL and had not
+finished when these figures were taken.
+
 The other blocks have not been placed and routed yet. Those above 10,000
 cells had to wait for the end of the full synthesis on the shared machine,
 and the smaller ones were not started once the large blocks began, because
