@@ -739,8 +739,9 @@ now widens the window (``DETAIL_PLACEMENT_ARGS``). The second run, resumed
 from the resized placement with that window, placed every cell, but the
 legalization inside CTS, which takes no arguments, left 5 clock buffers
 without a site (``4_1_cts``). Wider macro halos, which close the pockets,
-are the next attempt; that run was started on the final RTL and had not
-finished when these figures were taken.
+are the next attempt. A run with 10 um halos on the final RTL was started
+and stopped after floorplan to free the machine for the CI run, so it has
+no result.
 
 The other blocks have not been placed and routed yet. Those above 10,000
 cells had to wait for the end of the full synthesis on the shared machine,

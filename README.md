@@ -200,7 +200,7 @@ These are open today. Each stays listed until it is fixed.
   failed twice: detailed placement left 8 resizer buffers without a site in
   pockets between macro halos, and with a wider placement window the clock
   tree's own legalization left 5 clock buffers without a site. A run with
-  wider macro halos was started but has not finished. `pfc_bist`,
+  wider macro halos was stopped after floorplan, unfinished. `pfc_bist`,
   `pfc_rmrx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout` and `pfc_regs`
   have not been run. A path that runs through two blocks is timed only in
   the whole layout build after synthesis.
