@@ -13,9 +13,11 @@ RTL_F := rtl/pfc.f
 TOPS := pfc_top pfc_top_layout
 # Simulation builds of testbenches waive the unused and file-name warnings,
 # because testbench code exercises parts of every struct. make lint runs -Wall
-# on the shipped RTL without these waivers.
+# on the shipped RTL without these waivers. The generated files are compiled
+# one by one, because Verilator's grouping of them into JOBS larger files left
+# one group of the default build compiling for more than half an hour.
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS)
+	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) --output-groups 0
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit and top-level tests are built with line and branch coverage, and every

@@ -61,9 +61,23 @@ module pfc_tb_latency #(
     bit known;  // descriptor and puncture pattern found
     bit anchored;  // fresh and after IDLE_MIN idle cycles, or first after a reset
     desc_rec_t desc;
-    longint place[$];  // p(i) of every complete step
-    bit marker[$];  // marker of every started step
+    longint serial;  // key of the frame's markers in marked
+    longint first_place;  // p(0) of the first complete step
+    int unsigned places;  // complete steps
+    int unsigned markers;  // started steps
   } llr_frame_t;
+
+  // Markers are kept apart from the frame records, keyed by frame serial and
+  // step, because a queue inside a queued struct is copied on every access
+  // and makes a frame of 2^24 steps quadratic.
+  bit marked[longint];
+  longint frame_serial;
+
+  initial frame_serial = 0;
+
+  function automatic longint marker_key(longint serial, int unsigned step);
+    return (serial << 32) | longint'(step);
+  endfunction
 
   longint cycle;
 
@@ -188,6 +202,11 @@ module pfc_tb_latency #(
           llr_frame_t frame;
           frame.tag = h == 0 ? rx_llr_tuser[22:7] : rx_llr_tuser[38:23];
           frame.first_cycle = cycle;
+          frame.serial = frame_serial;
+          frame.first_place = 0;
+          frame.places = 0;
+          frame.markers = 0;
+          frame_serial++;
           frame.known = desc_by_tag.exists(frame.tag);
           if (frame.known) frame.desc = desc_by_tag[frame.tag];
           frame.anchored = frame.known && (llr_after_reset ||
@@ -200,13 +219,20 @@ module pfc_tb_latency #(
           llr_half = 0;
         end
         if (llr_in_frame && frames[$].known) begin
-          if (llr_half == 0) frames[$].marker.push_back(rx_llr_tuser[5+h]);
+          llr_frame_t current;
+          current = frames[$];
+          if (llr_half == 0) begin
+            if (rx_llr_tuser[5+h]) marked[marker_key(current.serial, current.markers)] = 1'b1;
+            current.markers++;
+          end
           llr_half++;
-          if (llr_half == 1 + int'(v_sent(frames[$], llr_step))) begin
-            frames[$].place.push_back(h == 0 ? cycle - 1 : cycle);
+          if (llr_half == 1 + int'(v_sent(current, llr_step))) begin
+            if (current.places == 0) current.first_place = h == 0 ? cycle - 1 : cycle;
+            current.places++;
             llr_step++;
             llr_half = 0;
           end
+          frames[$] = current;
         end
         if (rx_llr_tuser[3+h]) llr_in_frame = 1'b0;
       end
@@ -315,11 +341,11 @@ module pfc_tb_latency #(
               check_order <= 1'b1;
               order_floor <= dec_last + 1;
             end
-            if (dec_known && frames[dec_frame].anchored && frames[dec_frame].place.size() != 0) begin
+            if (dec_known && frames[dec_frame].anchored && int'(frames[dec_frame].places) != 0) begin
               check_anchor <= 1'b1;
-              expected_nominal <= frames[dec_frame].place[0] + P;
+              expected_nominal <= frames[dec_frame].first_place + P;
               count_anchored_frames++;
-            end else if (dec_known && prev_complete && frames[dec_frame].place.size() != 0 &&
+            end else if (dec_known && prev_complete && int'(frames[dec_frame].places) != 0 &&
                          frames[dec_frame].desc.seq == prev_desc.seq + 1) begin
               // The step before is the last received step of the previous
               // frame, its tail included. A fresh frame starts a run.
@@ -328,8 +354,8 @@ module pfc_tb_latency #(
               previous_slot = prev_last + longint'(prev_tail);
               run_start = frames[dec_frame].desc.fresh;
               check_chain <= 1'b1;
-              expected_nominal <= run_start && frames[dec_frame].place[0] + P > previous_slot + 1 ?
-                  frames[dec_frame].place[0] + P : previous_slot + 1;
+              expected_nominal <= run_start && frames[dec_frame].first_place + P > previous_slot + 1 ?
+                  frames[dec_frame].first_place + P : previous_slot + 1;
               count_chained++;
             end
           end else if (dec_open) begin
@@ -338,10 +364,10 @@ module pfc_tb_latency #(
             expected_nominal <= dec_first + longint'(dec_step);
             count_steps++;
           end
-          if (dec_open && dec_known && dec_step < frames[dec_frame].marker.size()) begin
+          if (dec_open && dec_known && dec_step < int'(frames[dec_frame].markers)) begin
             check_marker <= 1'b1;
             got_marker <= m_dec_tuser[0];
-            expected_marker <= frames[dec_frame].marker[dec_step];
+            expected_marker <= marked.exists(marker_key(frames[dec_frame].serial, dec_step));
             count_markers += int'(m_dec_tuser[0]);
           end
           dec_last = nominal;
@@ -352,8 +378,8 @@ module pfc_tb_latency #(
             if (dec_known) begin
               prev_desc = frames[dec_frame].desc;
               prev_tail = 0;
-              if (prev_desc.term && frames[dec_frame].place.size() > int'(prev_desc.length))
-                prev_tail = frames[dec_frame].place.size() - int'(prev_desc.length);
+              if (prev_desc.term && int'(frames[dec_frame].places) > int'(prev_desc.length))
+                prev_tail = int'(frames[dec_frame].places) - int'(prev_desc.length);
               if (prev_tail > prev_desc.tail) prev_tail = prev_desc.tail;
             end
             prev_last = nominal;
