@@ -67,10 +67,12 @@ def run_one(row, work):
         return ident, "timeout"
     if process.returncode == 0:
         return ident, "survived"
+    # A killed mutant's tree is removed, because a hundred built trees fill the disk.
     if "FAIL build" in output:
         return ident, "no-build"
     if "wall-clock time-out" in output:
         return ident, "timeout"
+    shutil.rmtree(tree, ignore_errors=True)
     return ident, "killed"
 
 

@@ -128,11 +128,11 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | CI_TOP | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | CI_MUT | `make mutants` |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | CI_COV | `make test coverage-report` |
-| Cover points of the test plan | all hit | CI_CP | `make test coverage-report` |
-| CI run time | about half an hour | CI_TIME | `bash .ci/run` |
+| Top-level tests | all pass | not run as one suite on the final commit. On the final RTL: the 1,1,16,8 build's 7 tests pass, the length-limit test included (622 s); on the merged RTL before the LLR-input rework, 35 of the 36 tests of the three small builds passed, the length-limit test running out of wall-clock time before its checker was fixed; the default build's scenarios passed one by one on the branches that changed them, not after the merge | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 104 rows. The 44 rows drawn this round ran on the merged RTL: 36 killed, M91 then killed by `make lint` and M92 by `make formal-dproc`, M111 left the table (no build), M114 proved equivalent by eqy, and M79, M88, M98, M105 and M110 rest on written arguments (see known issues). The 60 older rows were not run again after the merges; a full run was lost when the disk filled | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 590 of 590 (100%) and branches 858 of 868 (98.8%) on the unit testbenches and the three small builds at 17ec947, before the LLR-input, decoder-core and storage merges; not measured on the final RTL or the default build | `make test coverage-report` |
+| Cover points of the test plan | all hit | 41 of 41 at 17ec947, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes; not measured on the final RTL | `make test coverage-report` |
+| CI run time | about half an hour | not measured in one run on the final commit. A run on 1a32a14 was stopped after 42 minutes, when one grouped compile unit of the default build had compiled for 28 minutes and the length-limit test had run for 28 minutes (its latency checker copied a queue on every step). Both are fixed. Run apart on the final commit: `make lint elab formal` passes in about 15 minutes; the rest is given in the rows above. The default build's slowest generated file still compiles for about 15 minutes with coverage, so CI is expected to take well over half an hour | `bash .ci/run` |
 | Random regression | all pass | 196 of 200 seeds pass on the final RTL (f1cc16e); seeds 41, 76, 99 and 156 are stopped by the testbench latency checker, whose chained-frame rule is suspect (the reference model passes seed 41 with that assertion as a warning), and are listed as known issues | `make regress SEEDS=200` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb; not run on the final RTL | `make sweep` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
@@ -194,6 +194,19 @@ These are open today. Each stays listed until it is fixed.
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
+- CI is expected to run well over its half-hour aim. The default build's
+  simulation, built with coverage, has generated files that take about 15
+  minutes each to compile, the length-limit test simulates 16.8 million
+  cycles, and the mutant table has 104 rows. A whole `.ci/run` was not
+  timed on the final commit.
+- The mutant table has rows without a kill or a proof beyond the two
+  waivers (M15, M41). M79 and M98 are argued equivalent, but eqy did not
+  finish in 10 minutes. M105 adds an unused macro column and is equivalent
+  at the outputs, but eqy proves it only at the default parameters, where
+  no macro is built. M88 and M110 differ only on a tie in tile footprint,
+  which an exhaustive check over every practical size never finds, and eqy
+  proves them only at the default parameters. `dv/mutants/equivalent.tsv`
+  gives each reason. The older rows were not run again on the final RTL.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   `pfc_time` and `pfc_rmtx` are routed clean at both corners. `pfc_dec_core`
@@ -249,7 +262,6 @@ These are open today. Each stays listed until it is fixed.
   BIST_CTRL writes.
 - The latency checker of the testbench skips beats with err set or a
   saturated wait, whose delay is not defined.
-- Coverage is measured on the four CI builds; CI_COV_NOTE
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
