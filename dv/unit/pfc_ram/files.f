@@ -11,4 +11,6 @@ dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/pfc_fakeram_model.sv
 dv/macros/pfc_fakeregfile_model.sv
+dv/unit/pfc_ram/pfc_ram_census_pkg.sv
+dv/unit/pfc_ram/pfc_ram_census.sv
 dv/unit/pfc_ram/tb_pfc_ram.sv

@@ -18,6 +18,19 @@ module tb_pfc_ram;
   localparam int RF_WIDTH[RF_CASES] = '{40, 64, 64, 50, 70, 100};
   localparam int RF_SHAPE[RF_CASES] = '{0, 1, 2, 2, 2, 0};
 
+  // MACRO SIZES
+  // Depth and width of each shape, in the order of the wrapper's shape list,
+  // give the number of tiles a case must build.
+  localparam int SP_MACRO_DEPTH[8] = '{64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int SP_MACRO_WIDTH[8] = '{21, 25, 28, 64, 32, 34, 256, 39};
+  localparam int RF_MACRO_DEPTH[3] = '{32, 64, 128};
+  localparam int RF_MACRO_WIDTH[3] = '{46, 64, 64};
+
+  // Every macro model records its path when it is built, so that a wrapper
+  // with a tile too many or too few fails the count.
+  bind pfc_fakeram_model pfc_ram_census u_census ();
+  bind pfc_fakeregfile_model pfc_ram_census u_census ();
+
   // FORMS
   // Form f uses macro tiles when f is even and the behavioral array when it
   // is odd, and keeps the read hold when f is below 2.
@@ -92,6 +105,25 @@ module tb_pfc_ram;
             g_form[0].u_ram.g_macro.SHAPE,
             SP_SHAPE[index]
         );
+    end
+
+    // MACRO COUNT
+    localparam int unsigned TILES = ((DEPTH + SP_MACRO_DEPTH[SP_SHAPE[index]] - 1) /
+                                     SP_MACRO_DEPTH[SP_SHAPE[index]]) *
+        ((WIDTH + SP_MACRO_WIDTH[SP_SHAPE[index]] - 1) / SP_MACRO_WIDTH[SP_SHAPE[index]]);
+
+    initial begin
+      #1;
+      for (int form = 0; form < FORMS; form++) begin
+        int unsigned built;
+        built = pfc_ram_census_pkg::count_under(
+            $sformatf("tb_pfc_ram.g_sp[%0d].g_form[%0d].u_ram.", index, form));
+        if (built != ((form % 2 == 0) ? TILES : 0)) begin
+          $display("tb_pfc_ram: sp %0dx%0d form %0d built %0d macros, expected %0d", DEPTH, WIDTH,
+                   form, built, (form % 2 == 0) ? TILES : 0);
+          errors++;
+        end
+      end
     end
 
     // REFERENCE
@@ -202,6 +234,25 @@ module tb_pfc_ram;
             g_form[0].u_ram.g_macro.SHAPE,
             RF_SHAPE[index]
         );
+    end
+
+    // MACRO COUNT
+    localparam int unsigned TILES = ((DEPTH + RF_MACRO_DEPTH[RF_SHAPE[index]] - 1) /
+                                     RF_MACRO_DEPTH[RF_SHAPE[index]]) *
+        ((WIDTH + RF_MACRO_WIDTH[RF_SHAPE[index]] - 1) / RF_MACRO_WIDTH[RF_SHAPE[index]]);
+
+    initial begin
+      #1;
+      for (int form = 0; form < FORMS; form++) begin
+        int unsigned built;
+        built = pfc_ram_census_pkg::count_under(
+            $sformatf("tb_pfc_ram.g_rf[%0d].g_form[%0d].u_ram.", index, form));
+        if (built != ((form % 2 == 0) ? TILES : 0)) begin
+          $display("tb_pfc_ram: 1r1w %0dx%0d form %0d built %0d macros, expected %0d", DEPTH,
+                   WIDTH, form, built, (form % 2 == 0) ? TILES : 0);
+          errors++;
+        end
+      end
     end
 
     // REFERENCE
