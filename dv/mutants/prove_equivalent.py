@@ -7,9 +7,14 @@ register for register, and the proof passes only when every partition is
 equivalent. A mutant that changes a reset value leaves no register match, so
 --from-reset instead builds a miter of gold and gate, starts it in reset and
 proves with abc pdr that the outputs agree in every later cycle.
+
+A mutant of the tile choice in a RAM wrapper changes the design only where
+two macro shapes tie for the smallest footprint, so --no-tie checks every
+depth and width up to the given limits for such a tie before eqy runs.
 """
 import argparse
 import json
+import numpy as np
 import re
 import subprocess
 import sys
@@ -24,6 +29,16 @@ def main():
     parser.add_argument("mutant")
     parser.add_argument("--work", default=str(ROOT / "build" / "equivalent"))
     parser.add_argument("--from-reset", action="store_true", help="sequential proof from reset, for reset-value mutants")
+    parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                        help="parameter of the top for both sides, e.g. a smaller CFG")
+    parser.add_argument("--flatten", action="store_true",
+                        help="flatten both sides and map memories to words before matching")
+    parser.add_argument("--nomatch", action="append", default=[], metavar="PATTERN",
+                        help="nets left out of the matching on both sides")
+    parser.add_argument("--changed-module-only", action="store_true",
+                        help="keep the hierarchy and treat the unchanged modules below the top as black boxes")
+    parser.add_argument("--no-tie", nargs=2, type=int, metavar=("DEPTH", "WIDTH"),
+                        help="first check the wrapper's shapes for a footprint tie up to these sizes")
     args = parser.parse_args()
 
     rows = {r.split("\t")[0]: r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines()[1:]}
@@ -43,21 +58,56 @@ def main():
     files = [f for f in (ROOT / "rtl/pfc.f").read_text().split() if f != name and not f.endswith("_top.sv")
              and not f.endswith("_layout.sv")]
     common = " ".join(str(ROOT / f) for f in files)
-    if args.from_reset:
+    common += "".join(f" -G {value}" for value in args.param)
+    if args.no_tie and not no_tie("".join(source), *args.no_tie):
+        passed = False
+    elif args.from_reset:
         passed = prove_from_reset(work, top, common)
     else:
-        passed = prove_matched(work, ident, top, common)
+        passed = prove_matched(work, ident, top, common, args)
     print(f"{ident}: {'equivalent' if passed else 'not proved'}")
     sys.exit(0 if passed else 1)
 
 
-def prove_matched(work, ident, top, common):
+def no_tie(source, depth_max, width_max):
+    """True when no depth and width up to the limits has two shapes of equal least footprint."""
+    tables = {}
+    for table in ("SHAPE_DEPTH", "SHAPE_WIDTH", "FOOTPRINT"):
+        found = re.search(table + r"\[SHAPES\]\s*=\s*'\{([^}]*)\}", source)
+        if not found:
+            print(f"no {table} table in the wrapper")
+            return False
+        tables[table] = np.array([int(value) for value in found.group(1).split(",")], dtype=np.int64)
+    rows = (np.arange(1, depth_max + 1)[:, None] + tables["SHAPE_DEPTH"] - 1) // tables["SHAPE_DEPTH"]
+    for width in range(1, width_max + 1):
+        columns = (width + tables["SHAPE_WIDTH"] - 1) // tables["SHAPE_WIDTH"]
+        cost = rows * columns * tables["FOOTPRINT"]
+        tied = np.nonzero((cost == cost.min(axis=1)[:, None]).sum(axis=1) > 1)[0]
+        if tied.size:
+            print(f"footprint tie at depth {tied[0] + 1} and width {width}")
+            return False
+    print(f"no footprint tie up to depth {depth_max} and width {width_max}")
+    return True
+
+
+def prove_matched(work, ident, top, common, args):
     script = ""
+    hierarchy = " --best-effort-hierarchy" if args.changed_module_only else ""
     for side in ("gold", "gate"):
-        script += f"[{side}]\nread_slang --ignore-assertions {common} {side}.sv --top {top}\nprep -top {top}\n\n"
-    script += "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+        script += f"[{side}]\nread_slang --ignore-assertions{hierarchy} {common} {side}.sv --top {top}\nprep -top {top}\n"
+        if args.flatten:
+            # Memory words become registers, so that a write port without its enable is not compared.
+            script += "flatten\nmemory_map\ndffunmap\nopt_clean\n"
+        if args.changed_module_only:
+            # The modules below the top come from the same files on both sides.
+            script += "blackbox A:top %n\n"
+        script += "\n"
+    if args.nomatch:
+        script += "[match *]\n" + "".join(f"{side}-nomatch {pattern}\n" for pattern in args.nomatch
+                                         for side in ("gold", "gate")) + "\n"
+    script += "[strategy sat]\nuse sat\ndepth 2\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
     (work / f"{ident}.eqy").write_text(script)
-    result = subprocess.run(["eqy", "-f", f"{ident}.eqy"], cwd=work, capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-f", "-j2", f"{ident}.eqy"], cwd=work, capture_output=True, text=True)
     print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
