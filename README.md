@@ -129,7 +129,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | not run as one suite on the final commit. On the final RTL: the 1,1,16,8 build's 7 tests pass, the length-limit test included (622 s); on the merged RTL before the LLR-input rework, 35 of the 36 tests of the three small builds passed, the length-limit test running out of wall-clock time before its checker was fixed; the default build's scenarios passed one by one on the branches that changed them, not after the merge | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 104 rows on the final RTL, run in three parts: 91 killed, 1 proved equivalent by eqy (M114), 5 resting on written arguments (M79, M88, M98, M105, M110, see known issues), 5 earlier proofs of equivalence and 2 waivers (M15, M41); 0 open | `make mutants` (`python3 dv/mutants/run.py --ids ...`) |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 104 rows on the final RTL, run in three parts: 92 killed, 5 proved equivalent (M79, M98 and M114 by eqy, M88 and M110 by a footprint tie check and eqy), 5 earlier proofs of equivalence and 2 waivers (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants` (`python3 dv/mutants/run.py --ids ...`), `python3 dv/mutants/prove_equivalent.py` with the options given in `dv/mutants/equivalent.tsv` |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 590 of 590 (100%) and branches 858 of 868 (98.8%) on the unit testbenches and the three small builds at 17ec947, before the LLR-input, decoder-core and storage merges; not measured on the final RTL or the default build | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 at 17ec947, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes; not measured on the final RTL | `make test coverage-report` |
 | CI run time | about half an hour | not measured in one run on the final commit. A run on 1a32a14 was stopped after 42 minutes, when one grouped compile unit of the default build had compiled for 28 minutes and the length-limit test had run for 28 minutes (its latency checker copied a queue on every step). Both are fixed. Run apart on the final commit: `make lint elab formal` passes in about 15 minutes; the rest is given in the rows above. The default build's slowest generated file still compiles for about 15 minutes with coverage, so CI is expected to take well over half an hour | `bash .ci/run` |
@@ -199,14 +199,6 @@ These are open today. Each stays listed until it is fixed.
   minutes each to compile, the length-limit test simulates 16.8 million
   cycles, and the mutant table has 104 rows. A whole `.ci/run` was not
   timed on the final commit.
-- The mutant table has rows without a kill or a proof beyond the two
-  waivers (M15, M41). M79 and M98 are argued equivalent, but eqy did not
-  finish in 10 minutes. M105 adds an unused macro column and is equivalent
-  at the outputs, but eqy proves it only at the default parameters, where
-  no macro is built. M88 and M110 differ only on a tie in tile footprint,
-  which an exhaustive check over every practical size never finds, and eqy
-  proves them only at the default parameters. `dv/mutants/equivalent.tsv`
-  gives each reason.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   `pfc_time` and `pfc_rmtx` are routed clean at both corners. `pfc_dec_core`
