@@ -184,7 +184,10 @@ the testbench:
 
 It covers 12 single-port and 6 1R1W shapes, including multi-row and padded
 tilings and non-power-of-two depths, and checks that each wrapper picks
-the expected tile shape. Reads, cycles without a read and same-word reads
+the expected tile shape. Each macro model records its instance path when
+it is built, so the testbench also counts the macros of every macro form
+and compares the count with the rows times the columns that the expected
+shape needs for that depth and width. Reads, cycles without a read and same-word reads
 are each checked at least a thousand times per shape (a hundred for
 same-word reads).
 
