@@ -537,7 +537,9 @@ Failing paths
 
 ``syn/paths.sh`` times the netlist of an earlier run again, without
 synthesis, and groups every failing setup endpoint at WC by the units of
-its start and end. It takes the top and the flow variables of that run:
+its start and end. With ``SLACK_MAX`` set (in ps) it also groups the
+endpoints that pass by less than that, which shows the worst path of each
+unit family in a design with no failing path. It takes the top and the flow variables of that run:
 
 .. code-block:: sh
 

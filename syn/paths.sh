@@ -27,4 +27,4 @@ make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" \
 
 # SUMMARY
 echo "$top: $log"
-sed -n '/^startpoints left out\|^paths masked\|^failing setup/,/^$/p' "$log"
+sed -n '/^startpoints left out\|^paths masked\|^setup endpoints/,/^$/p' "$log"

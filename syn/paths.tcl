@@ -5,6 +5,9 @@ load_design 1_synth.odb 1_synth.sdc
 # layout top wraps pfc_top in u_top, which is dropped first.
 set unit_depth [expr {[info exists ::env(UNIT_DEPTH)] ? $::env(UNIT_DEPTH) : 3}]
 set path_limit [expr {[info exists ::env(PATH_LIMIT)] ? $::env(PATH_LIMIT) : 20000}]
+# SLACK_MAX above 0 also lists endpoints that pass by less, so that a design
+# with no failing path still shows its worst path by unit.
+set slack_max [expr {[info exists ::env(SLACK_MAX)] ? $::env(SLACK_MAX) : 0}]
 
 proc unit_of {pin} {
   set parts [split [string map {. /} [get_full_name $pin]] /]
@@ -24,7 +27,7 @@ proc unit_of {pin} {
   return [join [lrange $kept 0 [expr {$::unit_depth - 1}]] /]
 }
 
-# FAILING ENDPOINTS
+# ENDPOINTS BELOW SLACK_MAX
 # One path per endpoint, worst first. Startpoints that match EXCLUDE_START
 # are left out, so that the families behind a known one can be seen.
 set from_args {}
@@ -58,9 +61,9 @@ if {[info exists ::env(MASK_THROUGH)] && $::env(MASK_THROUGH) ne ""} {
   }
 }
 
-set paths [find_timing_paths -path_delay max -corner WC -slack_max 0 {*}$from_args \
+set paths [find_timing_paths -path_delay max -corner WC -slack_max $slack_max {*}$from_args \
   -group_path_count $path_limit -endpoint_path_count 1]
-puts "failing setup endpoints at WC: [llength $paths] (limit $path_limit)"
+puts "setup endpoints at WC below $slack_max ps: [llength $paths] (limit $path_limit)"
 
 # GROUPING
 # A family is keyed by the units of its start and end. The first path of a
