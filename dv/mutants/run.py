@@ -97,8 +97,8 @@ def main():
                 waived[ident] = f"{label}: {reason}"
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
-    # Rows whose test runs a unit on all its seeds take longest, so they start first.
-    order = sorted(rows, key=lambda r: "unit-seeds" not in r[7])
+    # The longest tests start first: a top-level scenario with its own build, then a unit on all its seeds.
+    order = sorted(rows, key=lambda r: (not r[7].startswith("top "), "unit-seeds" not in r[7]))
     with ThreadPoolExecutor(args.jobs) as pool:
         status = dict(pool.map(lambda r: run_one(r, work), order))
     results = [(r[0], status[r[0]]) for r in rows]
