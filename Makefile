@@ -15,9 +15,12 @@ TOPS := pfc_top pfc_top_layout
 # because testbench code exercises parts of every struct. make lint runs -Wall
 # on the shipped RTL without these waivers. The generated files are compiled
 # one by one, because Verilator's grouping of them into JOBS larger files left
-# one group of the default build compiling for more than half an hour.
+# one group of the default build compiling for more than half an hour. Model
+# functions are split at 3,000 statements, because gcc time grows faster than
+# function size and the unsplit default build had files of single functions
+# that took over ten minutes each.
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) --output-groups 0
+	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) --output-groups 0 --output-split-cfuncs 3000
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit and top-level tests are built with line and branch coverage, and every
@@ -67,13 +70,19 @@ FLOP_TYPES := \$$dff,\$$adff,\$$aldff,\$$dffsr,\$$dffe,\$$adffe,\$$aldffe,\$$dff
 PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_top.$(net); select -assert-none w:u_top.$(net) %ci*:-$(FLOP_TYPES) t:* %i;)
 
 # UNIT TESTS
+# Most unit benches run for a few CPU seconds, so their model code is compiled
+# at -O0, which takes about half the CPU of Verilator's -Os. The units that run
+# on further seeds, and the noise generator, whose bench also serves the SciPy
+# checks, run long enough to keep -Os.
+UNIT_OPT = $(if $(filter $(SEED_UNITS) pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0)
+
 unit:
 	@$(MAKE) --no-print-directory $(BUILD)/unit/$(UNIT)/pass
 
 $(BUILD)/unit/%/pass: FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	@rm -f $(BUILD)/unit/$*/coverage.dat
-	@$(VERILATOR) $(TEST_FLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
+	@$(VERILATOR) $(TEST_FLAGS) $(UNIT_OPT) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
 	  $$(cat dv/unit/$*/rtl.f dv/unit/$*/files.f 2>/dev/null | grep -vx dv/unit/$*/tb_$*.sv) dv/unit/$*/tb_$*.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL build tb_$*"; tail -20 $(BUILD)/unit/$*/build.log; exit 1; }
 	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) $(COVER_FILE) > run.log 2>&1; rc=$$?; \
