@@ -50,8 +50,15 @@ make lint test coverage-report elab formal mutants
 Tests run on fixed seeds with assertions on and random initial state
 (Verilator `--x-initial unique`, `+verilator+rand+reset+2`). Python needs
 the pinned packages of `dv/model/requirements.txt`. `.ci/run` installs them
-and ccache (which the mutant builds share), and runs the test command.
-`COVERAGE=0` builds the simulations without coverage.
+and ccache (which the mutant builds share), and runs the targets of the test
+command. On eight or more cores it runs them in four groups at once (the
+top-level tests, the unit tests with the Python checks, `lint elab formal`,
+and the mutants), each into its own log under `build/ci/` that is printed
+when its group ends, and then the coverage report. With fewer cores the
+groups run one after another. `COVERAGE=0` builds the simulations without
+coverage. Verilator splits model functions at 3,000 statements, and the unit
+testbenches other than `tb_pfc_rmrx` and `tb_pfc_gng`, which run longest,
+are compiled at `-O0`.
 
 These targets run outside CI:
 
@@ -194,11 +201,14 @@ These are open today. Each stays listed until it is fixed.
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
-- CI is expected to run well over its half-hour aim. The default build's
-  simulation, built with coverage, has generated files that take about 15
-  minutes each to compile, the length-limit test simulates 16.8 million
-  cycles, and the mutant table has 104 rows. A whole `.ci/run` was not
-  timed on the final commit.
+- CI may still run over its half-hour aim, and a whole `.ci/run` has not
+  been timed since its targets run in groups. With split model functions
+  the default build's simulation compiles in about 650 CPU seconds with
+  coverage and no file takes more than 35. Most of the remaining CPU goes
+  to the mutants. Verilator flattens `tb_pfc_dec_core` into one root class,
+  so a one-line mutant changes nearly every generated file and ccache
+  serves 3 of its 61 compiles. Each of its 13 mutants is a full build. The
+  length-limit test simulates 16.8 million cycles, about 8 CPU minutes.
 - The mutant table has rows without a kill or a proof beyond the two
   waivers (M15, M41). M79 and M98 are argued equivalent, but eqy did not
   finish in 10 minutes. M105 adds an unused macro column and is equivalent
