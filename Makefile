@@ -85,7 +85,7 @@ $(BUILD)/unit/%/pass: FORCE
 	@$(VERILATOR) $(TEST_FLAGS) $(UNIT_OPT) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
 	  $$(cat dv/unit/$*/rtl.f dv/unit/$*/files.f 2>/dev/null | grep -vx dv/unit/$*/tb_$*.sv) dv/unit/$*/tb_$*.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL build tb_$*"; tail -20 $(BUILD)/unit/$*/build.log; exit 1; }
-	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) $(COVER_FILE) > run.log 2>&1; rc=$$?; \
+	@cd $(BUILD)/unit/$* && { ./obj/sim $(RUN_FLAGS) $(COVER_FILE) > run.log 2>&1 && rc=0 || rc=$$?; }; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" run.log; then echo "PASS tb_$*"; touch pass; \
 	  else echo "FAIL tb_$* (exit $$rc)"; tail -20 run.log; exit 1; fi
 

@@ -3,8 +3,9 @@
 
 A test is a make target, or "top NAME" for one top-level scenario through
 dv/scripts/run_top.py with the Makefile's simulation flags. A mutant is
-killed when its test fails (a cycle-watchdog stop counts). A mutant that does
-not build or hits the wall-clock limit is reported as such and is not a kill.
+killed when its test prints a failure line (a cycle-watchdog stop counts). A
+mutant that does not build, hits the wall-clock limit or ends its test with
+any other error is reported as such and is not a kill.
 The run exits non-zero when a mutant survives that the table does not waive.
 """
 import argparse
@@ -20,7 +21,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
 EQUIVALENT = Path(__file__).with_name("equivalent.tsv")
-UNIT_TIMEOUT = 1800
+UNIT_TIMEOUT = 3600
 TOP_TIMEOUT = 3600
 
 
@@ -72,6 +73,11 @@ def run_one(row, work):
         return ident, "no-build"
     if "wall-clock time-out" in output:
         return ident, "timeout"
+    # Only a failure line of the test itself is a kill. Any other error of the
+    # run (a make error, a missing file) is reported and counts as open.
+    if not any(line.startswith("FAIL ") for line in output.splitlines()):
+        (work / f"{ident}.log").write_text(output)
+        return ident, "error"
     shutil.rmtree(tree, ignore_errors=True)
     return ident, "killed"
 
