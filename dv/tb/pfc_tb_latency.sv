@@ -17,10 +17,13 @@ module pfc_tb_latency #(
     input logic [                   15:0] s_axil_araddr,
     input logic                           s_axil_arvalid,
     input logic                           s_axil_arready,
+    input logic [                   31:0] s_axil_rdata,
+    input logic [                    1:0] s_axil_rresp,
     input logic                           s_axil_rvalid,
     input logic                           s_axil_rready,
     input logic                           rx_llr_tvalid,
     input logic [ pfc_pkg::PK_USER_W-1:0] rx_llr_tuser,
+    input logic [          CFG.lanes-1:0] m_dec_tdata,
     input logic [pfc_pkg::DEC_USER_W-1:0] m_dec_tuser,
     input logic                           m_dec_tlast,
     input logic                           m_dec_tvalid,
@@ -30,7 +33,8 @@ module pfc_tb_latency #(
 
   localparam longint P = 1;  // packing allowance
   localparam longint LAT_DEC_PORT = longint'(D_RX) + longint'(dec_latency(CFG)) + longint'(D_OUT);
-  localparam longint WAIT_SATURATED = (1 << WAIT_W) - 1;
+  localparam longint WAIT_CLOSING = (1 << WAIT_W) - 1;
+  localparam longint WAIT_SATURATED = WAIT_CLOSING - 1;  // delay is a lower bound
   // A step waits for its slot at most as long as the LLR buffer can hold the
   // steps ahead of it, two per beat, plus a slot per frame start. After this
   // many idle cycles the previous step's nominal slot lies behind the place
@@ -42,6 +46,12 @@ module pfc_tb_latency #(
   localparam logic [15:0] CTRL_ADDR = 16'h010;
   localparam logic [15:0] DEC_DESC_LEN_ADDR = 16'h220;
   localparam logic [15:0] DEC_DESC_PUSH_ADDR = 16'h224;
+  localparam logic [15:0] DEC_CMPL_W0_ADDR = 16'h230;
+  localparam logic [15:0] DEC_CMPL_W1_ADDR = 16'h234;
+  localparam logic [15:0] DEC_CMPL_POP_ADDR = 16'h240;
+  localparam int STATUS_VALID = 0;
+  localparam int STATUS_ABORTED = 6;
+  localparam int unsigned RECORDS_KEPT = 64;
   localparam logic [15:0] TBL_ADDR_ADDR = 16'h300;
   localparam logic [15:0] TBL_DATA_ADDR = 16'h304;
 
@@ -52,8 +62,18 @@ module pfc_tb_latency #(
     logic slot;
     bit fresh;
     bit term;
-    int unsigned tail;  // tail steps of a terminated frame
   } desc_rec_t;
+
+  // First step of a fresh frame after a terminated one, checked when the
+  // previous frame's record is read
+  typedef struct {
+    int unsigned seq;  // previous frame's descriptor
+    longint beat_cycle;
+    longint got;
+    longint last_data;  // nominal slot of the previous frame's last data step
+    longint length;
+    longint first_place;
+  } tail_check_t;
 
   typedef struct {
     logic [TAG_W-1:0] tag;
@@ -94,12 +114,30 @@ module pfc_tb_latency #(
   logic [15:0] tbl_index;
   logic tbl_slot;
   logic [1:0][15:0] punct;
-  logic [1:0][6:0] period;
-  logic [1:0][CFG.t_max-1:0][8:0] tail;
-  longint chain_steps;  // information steps of the open chain
   int unsigned desc_count;
   bit last_term;  // previous accepted decoder descriptor was terminated
   desc_rec_t desc_by_tag[logic [TAG_W-1:0]];
+
+  // DECODER RECORDS
+  // An overrun can drop beats in a frame's tail without any mark at decoded
+  // out, so the tail steps the block received are taken from the step count
+  // of the frame's record. The trace checker holds every record against the
+  // reference model.
+  int unsigned head_seq;  // descriptor of the head record
+  bit head_read_w0;
+  bit head_read_w1;
+  logic [31:0] head_w0;
+  logic [31:0] head_w1;
+  tail_check_t tail_checks[$];
+  longint popped_steps[int unsigned];
+
+  logic check_tail;
+  longint tail_beat_cycle;
+  longint tail_got;
+  longint tail_expected;
+
+  int unsigned count_tail_checked;
+  int unsigned count_tail_unread;  // record not read before its pop, an abort or the end
 
   // A write or read takes effect at the edge at which its BVALID or RVALID
   // is first asserted, so it is applied in that cycle, ahead of the beats.
@@ -113,12 +151,66 @@ module pfc_tb_latency #(
     dec_srst  = 1'b0;
     last_term = 1'b1;
     desc_by_tag.delete();
+    head_seq = desc_count;
+    head_read_w0 = 1'b0;
+    head_read_w1 = 1'b0;
+    count_tail_unread += tail_checks.size();
+    tail_checks.delete();
+    popped_steps.delete();
+  endtask
+
+  // Step count of every popped record, -1 when it was not read or was aborted
+  task automatic record_pop();
+    popped_steps[head_seq] = head_read_w0 && head_read_w1 && head_w0[STATUS_VALID] &&
+        !head_w0[STATUS_ABORTED] ? longint'(head_w1) : -1;
+    if (popped_steps.exists(head_seq - RECORDS_KEPT)) popped_steps.delete(head_seq - RECORDS_KEPT);
+    head_seq++;
+    head_read_w0 = 1'b0;
+    head_read_w1 = 1'b0;
+  endtask
+
+  // One waiting check a cycle is settled, once its record has been popped
+  task automatic settle_tail();
+    tail_check_t pending;
+    longint previous_step;
+    if (tail_checks.size() == 0 || tail_checks[0].seq >= head_seq) return;
+    pending = tail_checks.pop_front();
+    if (!popped_steps.exists(pending.seq) || popped_steps[pending.seq] < 0) begin
+      count_tail_unread++;
+      return;
+    end
+    previous_step = pending.last_data + popped_steps[pending.seq] - pending.length;
+    check_tail <= 1'b1;
+    tail_beat_cycle <= pending.beat_cycle;
+    tail_got <= pending.got;
+    tail_expected <= pending.first_place + P > previous_step + 1 ?
+        pending.first_place + P : previous_step + 1;
+    count_tail_checked++;
   endtask
 
   task automatic host_cycle();
+    bit read_done;
+    logic [15:0] read_address;
     if (s_axil_awvalid && s_axil_awready) aw_queue.push_back(s_axil_awaddr);
     if (s_axil_wvalid && s_axil_wready) w_queue.push_back({s_axil_wstrb, s_axil_wdata});
     if (s_axil_arvalid && s_axil_arready) ar_queue.push_back(s_axil_araddr);
+
+    // A read returns the value before a write that takes effect at its edge
+    read_done = s_axil_rvalid && !r_busy && ar_queue.size() != 0;
+    if (read_done) begin
+      bit okay;
+      read_address = ar_queue.pop_front();
+      okay = s_axil_rresp == 2'd0;
+      if (okay && read_address == DEC_CMPL_W0_ADDR) begin
+        head_w0 = s_axil_rdata;
+        head_read_w0 = 1'b1;
+      end
+      if (okay && read_address == DEC_CMPL_W1_ADDR) begin
+        head_w1 = s_axil_rdata;
+        head_read_w1 = 1'b1;
+      end
+    end
+
     if (s_axil_bvalid && !b_busy && aw_queue.size() != 0 && w_queue.size() != 0) begin
       logic [15:0] address;
       logic [35:0] write;
@@ -139,30 +231,21 @@ module pfc_tb_latency #(
         desc.slot = write[0];
         desc.fresh = last_term;
         desc.term = write[3];
-        if (last_term) chain_steps = 0;
-        chain_steps += longint'(dec_len);
-        desc.tail = period[write[0]] == 0 ? 0 :
-            int'(tail[write[0]][chain_steps%longint'(period[write[0]])]);
         desc_by_tag[write[31:16]] = desc;
         desc_count++;
         last_term = write[3];
       end
+      if (okay && address == DEC_CMPL_POP_ADDR) record_pop();
       if (okay && address == TBL_ADDR_ADDR) begin
         tbl_index = write[15:0];
         tbl_slot  = write[16];
       end
       if (address == TBL_DATA_ADDR && write[35:32] == 4'hF) begin
-        if (okay && tbl_index == 16'h000) period[tbl_slot] = write[14:8];
-        if (okay && tbl_index >= 16'h100 && tbl_index < 16'h100 + 16'(4 * CFG.t_max) &&
-            tbl_index[1:0] == 2'd2)
-          tail[tbl_slot][(tbl_index-16'h100)/4] = write[8:0];
         if (okay && tbl_index == 16'h001) punct[tbl_slot] = write[15:0];
         tbl_index = tbl_index + 1'b1;
       end
     end
-    if (s_axil_rvalid && !r_busy && ar_queue.size() != 0) begin
-      if (ar_queue.pop_front() == TBL_DATA_ADDR) tbl_index = tbl_index + 1'b1;
-    end
+    if (read_done && read_address == TBL_DATA_ADDR) tbl_index = tbl_index + 1'b1;
   endtask
 
   // LLR FRAMES
@@ -243,39 +326,45 @@ module pfc_tb_latency #(
   // DECODED BEATS
   // A beat is checked when it is first offered. Its nominal slot follows
   // from the specification's delay: n = offer - wait - LAT_DEC_PORT + P.
-  // Closing and err beats carry no defined wait and are skipped.
+  // A saturated wait only bounds n from above, and a closing beat carries
+  // no step.
   logic beat_held;
   bit dec_open;
   bit dec_known;
   int dec_frame;  // index into frames, -1 when not found
   int unsigned dec_step;
+  bit dec_first_known;  // false after a saturated first beat
   longint dec_first;
   longint dec_last;
   bit dec_have_last;
   bit prev_complete;
   desc_rec_t prev_desc;
   longint prev_last;
-  int unsigned prev_tail;  // tail steps received of the previous frame
 
   // Checks of the current edge, registered for the concurrent assertions
   logic check_step;
   logic check_anchor;
   logic check_chain;
+  logic check_bound;
   logic check_order;
   logic check_marker;
+  logic check_closing;
   longint got_nominal;
   longint expected_nominal;
   longint order_floor;
   logic got_marker;
   logic expected_marker;
+  logic closing_fields;
 
   int unsigned count_frames;
-  int unsigned count_unchecked;  // err beats and saturated waits
   int unsigned count_steps;
-  int unsigned count_anchored;
-  int unsigned count_chained;
-  int unsigned count_markers;
   int unsigned count_anchored_frames;
+  int unsigned count_chained;
+  int unsigned count_tail_waiting;
+  int unsigned count_bounded;  // saturated waits held against their step
+  int unsigned count_closing;
+  int unsigned count_unchecked;  // beats whose step has no known slot
+  int unsigned count_markers;
 
   function automatic int find_frame(logic [TAG_W-1:0] tag, longint offer);
     for (int i = frames.size() - 1; i >= 0; i--) begin
@@ -283,6 +372,118 @@ module pfc_tb_latency #(
     end
     return -1;
   endfunction
+
+  task automatic dec_beat();
+    longint wait_cycles;
+    longint nominal;
+    longint expected;
+    bit have_expected;
+    bit waiting;  // checked when the previous record is popped
+    bit saturated;
+    bit err;
+    bit sof;
+    wait_cycles = longint'(m_dec_tuser[14:3]);
+    err = m_dec_tuser[2];
+    sof = m_dec_tuser[1];
+
+    // Closing beat
+    if (wait_cycles == WAIT_CLOSING) begin
+      check_closing  <= 1'b1;
+      closing_fields <= m_dec_tlast && err && !sof && !m_dec_tuser[0] && m_dec_tdata == '0;
+      count_closing++;
+      dec_open = 1'b0;
+      prev_complete = 1'b0;
+      return;
+    end
+
+    saturated = wait_cycles == WAIT_SATURATED;
+    nominal = cycle - wait_cycles - LAT_DEC_PORT + P;
+    have_expected = 1'b0;
+    waiting = 1'b0;
+    expected = 0;
+    got_nominal <= nominal;
+
+    // First step of a frame
+    if (sof) begin
+      dec_frame = find_frame(m_dec_tuser[30:15], cycle);
+      dec_known = dec_frame >= 0 && frames[dec_frame].known;
+      dec_open  = 1'b1;
+      dec_step  = 0;
+      count_frames++;
+      if (dec_have_last && !saturated) begin
+        check_order <= 1'b1;
+        order_floor <= dec_last + 1;
+      end
+      if (dec_known && frames[dec_frame].anchored && int'(frames[dec_frame].places) != 0) begin
+        have_expected = 1'b1;
+        expected = frames[dec_frame].first_place + P;
+        if (!saturated) check_anchor <= 1'b1;
+        count_anchored_frames++;
+      end else if (dec_known && prev_complete && int'(frames[dec_frame].places) != 0 &&
+                   frames[dec_frame].desc.seq == prev_desc.seq + 1) begin
+        if (!prev_desc.term) begin
+          // A fresh frame starts a run
+          have_expected = 1'b1;
+          expected = frames[dec_frame].desc.fresh &&
+              frames[dec_frame].first_place + P > prev_last + 1 ?
+              frames[dec_frame].first_place + P : prev_last + 1;
+          if (!saturated) check_chain <= 1'b1;
+          count_chained++;
+        end else if (!saturated) begin
+          tail_check_t pending;
+          pending.seq = prev_desc.seq;
+          pending.beat_cycle = cycle;
+          pending.got = nominal;
+          pending.last_data = prev_last;
+          pending.length = longint'(prev_desc.length);
+          pending.first_place = frames[dec_frame].first_place;
+          tail_checks.push_back(pending);
+          waiting = 1'b1;
+          count_tail_waiting++;
+        end
+      end
+      dec_first_known = !saturated;
+      dec_first = nominal;
+
+      // Later steps, one slot apart
+    end else if (dec_open) begin
+      dec_step++;
+      if (dec_first_known) begin
+        have_expected = 1'b1;
+        expected = dec_first + longint'(dec_step);
+        if (!saturated) check_step <= 1'b1;
+        count_steps++;
+      end else if (!saturated) begin
+        dec_first_known = 1'b1;
+        dec_first = nominal - longint'(dec_step);
+      end
+    end
+
+    // A saturated wait means a delay of at least LAT_DEC_PORT + 4094
+    if (saturated && have_expected) begin
+      check_bound <= 1'b1;
+      count_bounded++;
+    end
+    if (have_expected) expected_nominal <= expected;
+    else if (!waiting) count_unchecked++;
+
+    if (dec_open && dec_known && dec_step < int'(frames[dec_frame].markers)) begin
+      check_marker <= 1'b1;
+      got_marker <= m_dec_tuser[0];
+      expected_marker <= marked.exists(marker_key(frames[dec_frame].serial, dec_step));
+      count_markers += int'(m_dec_tuser[0]);
+    end
+
+    dec_have_last = !saturated || (dec_open && dec_first_known);
+    dec_last = !saturated ? nominal : dec_first + longint'(dec_step);
+    if (m_dec_tlast) begin
+      prev_complete = !err && dec_open && dec_known && dec_have_last &&
+          dec_step + 1 == int'(frames[dec_frame].desc.length);
+      if (dec_known) prev_desc = frames[dec_frame].desc;
+      prev_last = dec_last;
+      dec_open  = 1'b0;
+    end
+  endtask
 
   // verilator lint_off BLKSEQ
   always @(posedge clk or negedge rst_n) begin
@@ -295,17 +496,23 @@ module pfc_tb_latency #(
       dec_open = 1'b0;
       dec_have_last = 1'b0;
       prev_complete = 1'b0;
-      check_step   <= 1'b0;
-      check_anchor <= 1'b0;
-      check_chain  <= 1'b0;
-      check_order  <= 1'b0;
-      check_marker <= 1'b0;
+      check_step    <= 1'b0;
+      check_anchor  <= 1'b0;
+      check_chain   <= 1'b0;
+      check_bound   <= 1'b0;
+      check_order   <= 1'b0;
+      check_marker  <= 1'b0;
+      check_closing <= 1'b0;
+      check_tail    <= 1'b0;
     end else begin
-      check_step   <= 1'b0;
-      check_anchor <= 1'b0;
-      check_chain  <= 1'b0;
-      check_order  <= 1'b0;
-      check_marker <= 1'b0;
+      check_step    <= 1'b0;
+      check_anchor  <= 1'b0;
+      check_chain   <= 1'b0;
+      check_bound   <= 1'b0;
+      check_order   <= 1'b0;
+      check_marker  <= 1'b0;
+      check_closing <= 1'b0;
+      check_tail    <= 1'b0;
       host_cycle();
       llr_cycle();
       b_busy    <= s_axil_bvalid && !s_axil_bready;
@@ -316,77 +523,9 @@ module pfc_tb_latency #(
         dec_have_last = 1'b0;
         prev_complete = 1'b0;
       end else if (m_dec_tvalid && !beat_held) begin
-        longint wait_cycles;
-        longint nominal;
-        bit err;
-        bit sof;
-        wait_cycles = longint'(m_dec_tuser[14:3]);
-        err = m_dec_tuser[2];
-        sof = m_dec_tuser[1];
-        nominal = cycle - wait_cycles - LAT_DEC_PORT + P;
-        if (err || wait_cycles == WAIT_SATURATED) begin
-          count_unchecked++;
-          dec_open = 1'b0;
-          prev_complete = 1'b0;
-        end else begin
-          got_nominal <= nominal;
-          if (sof) begin
-            dec_frame = find_frame(m_dec_tuser[30:15], cycle);
-            dec_known = dec_frame >= 0 && frames[dec_frame].known;
-            dec_open  = 1'b1;
-            dec_step  = 0;
-            count_frames++;
-            dec_first = nominal;
-            if (dec_have_last) begin
-              check_order <= 1'b1;
-              order_floor <= dec_last + 1;
-            end
-            if (dec_known && frames[dec_frame].anchored && int'(frames[dec_frame].places) != 0) begin
-              check_anchor <= 1'b1;
-              expected_nominal <= frames[dec_frame].first_place + P;
-              count_anchored_frames++;
-            end else if (dec_known && prev_complete && int'(frames[dec_frame].places) != 0 &&
-                         frames[dec_frame].desc.seq == prev_desc.seq + 1) begin
-              // The step before is the last received step of the previous
-              // frame, its tail included. A fresh frame starts a run.
-              longint previous_slot;
-              bit run_start;
-              previous_slot = prev_last + longint'(prev_tail);
-              run_start = frames[dec_frame].desc.fresh;
-              check_chain <= 1'b1;
-              expected_nominal <= run_start && frames[dec_frame].first_place + P > previous_slot + 1 ?
-                  frames[dec_frame].first_place + P : previous_slot + 1;
-              count_chained++;
-            end
-          end else if (dec_open) begin
-            dec_step++;
-            check_step <= 1'b1;
-            expected_nominal <= dec_first + longint'(dec_step);
-            count_steps++;
-          end
-          if (dec_open && dec_known && dec_step < int'(frames[dec_frame].markers)) begin
-            check_marker <= 1'b1;
-            got_marker <= m_dec_tuser[0];
-            expected_marker <= marked.exists(marker_key(frames[dec_frame].serial, dec_step));
-            count_markers += int'(m_dec_tuser[0]);
-          end
-          dec_last = nominal;
-          dec_have_last = 1'b1;
-          if (m_dec_tlast) begin
-            prev_complete = dec_open && dec_known &&
-                dec_step + 1 == int'(frames[dec_frame].desc.length);
-            if (dec_known) begin
-              prev_desc = frames[dec_frame].desc;
-              prev_tail = 0;
-              if (prev_desc.term && int'(frames[dec_frame].places) > int'(prev_desc.length))
-                prev_tail = int'(frames[dec_frame].places) - int'(prev_desc.length);
-              if (prev_tail > prev_desc.tail) prev_tail = prev_desc.tail;
-            end
-            prev_last = nominal;
-            dec_open  = 1'b0;
-          end
-        end
+        dec_beat();
       end
+      settle_tail();
     end
   end
 
@@ -420,6 +559,23 @@ module pfc_tb_latency #(
         got_nominal,
         expected_nominal
     );
+  a_dec_after_tail_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_tail |-> tail_got == tail_expected)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d after a tail has nominal slot %0d, expected %0d",
+        tail_beat_cycle,
+        tail_got,
+        tail_expected
+    );
+  a_dec_saturated_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_bound |-> expected_nominal <= got_nominal)
+  else
+    $error(
+        "pfc_tb_latency: beat of cycle %0d reports a saturated wait, but its step at nominal slot %0d is not that late",
+        cycle - 1,
+        expected_nominal
+    );
   a_dec_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n) check_order |-> got_nominal >= order_floor)
   else
@@ -438,11 +594,20 @@ module pfc_tb_latency #(
         got_marker,
         expected_marker
     );
+  a_dec_closing_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) check_closing |-> closing_fields)
+  else
+    $error(
+        "pfc_tb_latency: closing beat of cycle %0d is not TLAST and err with no data, marker or sof",
+        cycle - 1
+    );
 
   final begin
+    count_tail_unread += tail_checks.size();
     $display(
-        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after the frame before, %0d further steps checked one slot apart, %0d markers on their steps, %0d err or saturated beats not checked",
-        count_frames, count_anchored_frames, count_chained, count_steps, count_markers,
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d after a tail (%0d checked on the record, %0d records not read), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot",
+        count_frames, count_anchored_frames, count_chained, count_tail_waiting, count_tail_checked,
+        count_tail_unread, count_steps, count_bounded, count_markers, count_closing,
         count_unchecked);
   end
 
@@ -466,10 +631,13 @@ bind pfc_top pfc_tb_latency #(
     .s_axil_araddr (s_axil_araddr),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .rx_llr_tvalid (rx_llr_tvalid),
     .rx_llr_tuser  (rx_llr_tuser),
+    .m_dec_tdata   (m_dec_tdata),
     .m_dec_tuser   (m_dec_tuser),
     .m_dec_tlast   (m_dec_tlast),
     .m_dec_tvalid  (m_dec_tvalid),
