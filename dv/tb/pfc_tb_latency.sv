@@ -50,6 +50,7 @@ module pfc_tb_latency #(
   localparam logic [15:0] DEC_CMPL_W1_ADDR = 16'h234;
   localparam logic [15:0] DEC_CMPL_POP_ADDR = 16'h240;
   localparam int STATUS_VALID = 0;
+  localparam int STATUS_SHORT = 3;
   localparam int STATUS_ABORTED = 6;
   localparam int unsigned RECORDS_KEPT = 64;
   localparam logic [15:0] TBL_ADDR_ADDR = 16'h300;
@@ -64,16 +65,23 @@ module pfc_tb_latency #(
     bit term;
   } desc_rec_t;
 
-  // First step of a fresh frame after a terminated one, checked when the
-  // previous frame's record is read
+  // First step of a frame after a decoded frame, checked once the records
+  // from the decoded frame's to its own have been popped
   typedef struct {
-    int unsigned seq;  // previous frame's descriptor
+    int unsigned before_seq;  // descriptor of the decoded frame
+    int unsigned seq;
+    longint before_first;  // nominal slot of that frame's first step
     longint beat_cycle;
     longint got;
-    longint last_data;  // nominal slot of the previous frame's last data step
-    longint length;
     longint first_place;
-  } tail_check_t;
+    bit fresh;
+  } link_check_t;
+
+  typedef struct {
+    bit readable;  // read before its pop and not aborted
+    logic [31:0] status;
+    longint steps;
+  } record_t;
 
   typedef struct {
     logic [TAG_W-1:0] tag;
@@ -120,24 +128,25 @@ module pfc_tb_latency #(
 
   // DECODER RECORDS
   // An overrun can drop beats in a frame's tail without any mark at decoded
-  // out, so the tail steps the block received are taken from the step count
-  // of the frame's record. The trace checker holds every record against the
+  // out, so the steps the block received are taken from the step count of
+  // the frame's record. The trace checker holds every record against the
   // reference model.
   int unsigned head_seq;  // descriptor of the head record
   bit head_read_w0;
   bit head_read_w1;
   logic [31:0] head_w0;
   logic [31:0] head_w1;
-  tail_check_t tail_checks[$];
-  longint popped_steps[int unsigned];
+  link_check_t link_checks[$];
+  record_t popped[int unsigned];
 
-  logic check_tail;
-  longint tail_beat_cycle;
-  longint tail_got;
-  longint tail_expected;
+  logic check_link;
+  longint link_beat_cycle;
+  longint link_got;
+  longint link_expected;
 
-  int unsigned count_tail_checked;
-  int unsigned count_tail_unread;  // record not read before its pop, an abort or the end
+  int unsigned count_link_checked;
+  int unsigned count_link_unread;  // a record not read before its pop, aborted or left
+  int unsigned count_link_hidden;  // a frame with steps but no decoded beat between
 
   // A write or read takes effect at the edge at which its BVALID or RVALID
   // is first asserted, so it is applied in that cycle, ahead of the beats.
@@ -154,38 +163,57 @@ module pfc_tb_latency #(
     head_seq = desc_count;
     head_read_w0 = 1'b0;
     head_read_w1 = 1'b0;
-    count_tail_unread += tail_checks.size();
-    tail_checks.delete();
-    popped_steps.delete();
+    count_link_unread += link_checks.size();
+    link_checks.delete();
+    popped.delete();
   endtask
 
-  // Step count of every popped record, -1 when it was not read or was aborted
   task automatic record_pop();
-    popped_steps[head_seq] = head_read_w0 && head_read_w1 && head_w0[STATUS_VALID] &&
-        !head_w0[STATUS_ABORTED] ? longint'(head_w1) : -1;
-    if (popped_steps.exists(head_seq - RECORDS_KEPT)) popped_steps.delete(head_seq - RECORDS_KEPT);
+    record_t record;
+    record.readable = head_read_w0 && head_read_w1 && head_w0[STATUS_VALID] &&
+        !head_w0[STATUS_ABORTED];
+    record.status = head_w0;
+    record.steps = longint'(head_w1);
+    popped[head_seq] = record;
+    if (popped.exists(head_seq - RECORDS_KEPT)) popped.delete(head_seq - RECORDS_KEPT);
     head_seq++;
     head_read_w0 = 1'b0;
     head_read_w1 = 1'b0;
   endtask
 
-  // One waiting check a cycle is settled, once its record has been popped
-  task automatic settle_tail();
-    tail_check_t pending;
+  // One waiting check a cycle is settled. The last step of the decoded frame
+  // is the one before, because lost frames and frames with no complete step
+  // leave n unchanged. Each of them breaks the chain, and so does a short
+  // frame, so the next step starts a run.
+  task automatic settle_link();
+    link_check_t pending;
     longint previous_step;
-    if (tail_checks.size() == 0 || tail_checks[0].seq >= head_seq) return;
-    pending = tail_checks.pop_front();
-    if (!popped_steps.exists(pending.seq) || popped_steps[pending.seq] < 0) begin
-      count_tail_unread++;
-      return;
+    bit run_start;
+    if (link_checks.size() == 0 || link_checks[0].seq > head_seq) return;
+    pending = link_checks.pop_front();
+    previous_step = 0;
+    run_start = pending.fresh;
+    for (int unsigned seq = pending.before_seq; seq < pending.seq; seq++) begin
+      if (!popped.exists(seq) || !popped[seq].readable) begin
+        count_link_unread++;
+        return;
+      end
+      if (seq == pending.before_seq) begin
+        previous_step = pending.before_first + popped[seq].steps - 1;
+        if (popped[seq].status[STATUS_SHORT]) run_start = 1'b1;
+      end else if (popped[seq].steps != 0) begin
+        count_link_hidden++;
+        return;
+      end else begin
+        run_start = 1'b1;
+      end
     end
-    previous_step = pending.last_data + popped_steps[pending.seq] - pending.length;
-    check_tail <= 1'b1;
-    tail_beat_cycle <= pending.beat_cycle;
-    tail_got <= pending.got;
-    tail_expected <= pending.first_place + P > previous_step + 1 ?
+    check_link <= 1'b1;
+    link_beat_cycle <= pending.beat_cycle;
+    link_got <= pending.got;
+    link_expected <= run_start && pending.first_place + P > previous_step + 1 ?
         pending.first_place + P : previous_step + 1;
-    count_tail_checked++;
+    count_link_checked++;
   endtask
 
   task automatic host_cycle();
@@ -337,8 +365,10 @@ module pfc_tb_latency #(
   longint dec_first;
   longint dec_last;
   bit dec_have_last;
+  bit prev_known;  // first nominal slot and descriptor of the frame before
   bit prev_complete;
   desc_rec_t prev_desc;
+  longint prev_first;
   longint prev_last;
 
   // Checks of the current edge, registered for the concurrent assertions
@@ -360,7 +390,6 @@ module pfc_tb_latency #(
   int unsigned count_steps;
   int unsigned count_anchored_frames;
   int unsigned count_chained;
-  int unsigned count_tail_waiting;
   int unsigned count_bounded;  // saturated waits held against their step
   int unsigned count_closing;
   int unsigned count_unchecked;  // beats whose step has no known slot
@@ -373,12 +402,22 @@ module pfc_tb_latency #(
     return -1;
   endfunction
 
+  task automatic end_frame(bit complete);
+    prev_known = dec_open && dec_known && dec_first_known;
+    prev_complete = complete && prev_known && dec_have_last &&
+        dec_step + 1 == int'(frames[dec_frame].desc.length);
+    if (dec_known) prev_desc = frames[dec_frame].desc;
+    prev_first = dec_first;
+    prev_last  = dec_last;
+    dec_open   = 1'b0;
+  endtask
+
   task automatic dec_beat();
     longint wait_cycles;
     longint nominal;
     longint expected;
     bit have_expected;
-    bit waiting;  // checked when the previous record is popped
+    bit waiting;  // checked when the records before it are popped
     bit saturated;
     bit err;
     bit sof;
@@ -391,8 +430,7 @@ module pfc_tb_latency #(
       check_closing  <= 1'b1;
       closing_fields <= m_dec_tlast && err && !sof && !m_dec_tuser[0] && m_dec_tdata == '0;
       count_closing++;
-      dec_open = 1'b0;
-      prev_complete = 1'b0;
+      end_frame(1'b0);
       return;
     end
 
@@ -405,6 +443,7 @@ module pfc_tb_latency #(
 
     // First step of a frame
     if (sof) begin
+      if (dec_open) prev_known = 1'b0;
       dec_frame = find_frame(m_dec_tuser[30:15], cycle);
       dec_known = dec_frame >= 0 && frames[dec_frame].known;
       dec_open  = 1'b1;
@@ -419,28 +458,28 @@ module pfc_tb_latency #(
         expected = frames[dec_frame].first_place + P;
         if (!saturated) check_anchor <= 1'b1;
         count_anchored_frames++;
-      end else if (dec_known && prev_complete && int'(frames[dec_frame].places) != 0 &&
+      end else if (dec_known && prev_complete && !prev_desc.term &&
+                   int'(frames[dec_frame].places) != 0 &&
                    frames[dec_frame].desc.seq == prev_desc.seq + 1) begin
-        if (!prev_desc.term) begin
-          // A fresh frame starts a run
-          have_expected = 1'b1;
-          expected = frames[dec_frame].desc.fresh &&
-              frames[dec_frame].first_place + P > prev_last + 1 ?
-              frames[dec_frame].first_place + P : prev_last + 1;
-          if (!saturated) check_chain <= 1'b1;
-          count_chained++;
-        end else if (!saturated) begin
-          tail_check_t pending;
-          pending.seq = prev_desc.seq;
-          pending.beat_cycle = cycle;
-          pending.got = nominal;
-          pending.last_data = prev_last;
-          pending.length = longint'(prev_desc.length);
-          pending.first_place = frames[dec_frame].first_place;
-          tail_checks.push_back(pending);
-          waiting = 1'b1;
-          count_tail_waiting++;
-        end
+        // A fresh frame starts a run
+        have_expected = 1'b1;
+        expected = frames[dec_frame].desc.fresh &&
+            frames[dec_frame].first_place + P > prev_last + 1 ?
+            frames[dec_frame].first_place + P : prev_last + 1;
+        if (!saturated) check_chain <= 1'b1;
+        count_chained++;
+      end else if (dec_known && prev_known && !saturated && int'(frames[dec_frame].places) != 0 &&
+                   frames[dec_frame].desc.seq > prev_desc.seq) begin
+        link_check_t pending;
+        pending.before_seq = prev_desc.seq;
+        pending.seq = frames[dec_frame].desc.seq;
+        pending.before_first = prev_first;
+        pending.beat_cycle = cycle;
+        pending.got = nominal;
+        pending.first_place = frames[dec_frame].first_place;
+        pending.fresh = frames[dec_frame].desc.fresh;
+        link_checks.push_back(pending);
+        waiting = 1'b1;
       end
       dec_first_known = !saturated;
       dec_first = nominal;
@@ -476,13 +515,7 @@ module pfc_tb_latency #(
 
     dec_have_last = !saturated || (dec_open && dec_first_known);
     dec_last = !saturated ? nominal : dec_first + longint'(dec_step);
-    if (m_dec_tlast) begin
-      prev_complete = !err && dec_open && dec_known && dec_have_last &&
-          dec_step + 1 == int'(frames[dec_frame].desc.length);
-      if (dec_known) prev_desc = frames[dec_frame].desc;
-      prev_last = dec_last;
-      dec_open  = 1'b0;
-    end
+    if (m_dec_tlast) end_frame(!err);
   endtask
 
   // verilator lint_off BLKSEQ
@@ -495,24 +528,25 @@ module pfc_tb_latency #(
       beat_held <= 1'b0;
       dec_open = 1'b0;
       dec_have_last = 1'b0;
+      prev_known = 1'b0;
       prev_complete = 1'b0;
       check_step    <= 1'b0;
       check_anchor  <= 1'b0;
       check_chain   <= 1'b0;
+      check_link    <= 1'b0;
       check_bound   <= 1'b0;
       check_order   <= 1'b0;
       check_marker  <= 1'b0;
       check_closing <= 1'b0;
-      check_tail    <= 1'b0;
     end else begin
       check_step    <= 1'b0;
       check_anchor  <= 1'b0;
       check_chain   <= 1'b0;
+      check_link    <= 1'b0;
       check_bound   <= 1'b0;
       check_order   <= 1'b0;
       check_marker  <= 1'b0;
       check_closing <= 1'b0;
-      check_tail    <= 1'b0;
       host_cycle();
       llr_cycle();
       b_busy    <= s_axil_bvalid && !s_axil_bready;
@@ -521,11 +555,12 @@ module pfc_tb_latency #(
       if (dec_srst) begin
         dec_open = 1'b0;
         dec_have_last = 1'b0;
+        prev_known = 1'b0;
         prev_complete = 1'b0;
       end else if (m_dec_tvalid && !beat_held) begin
         dec_beat();
       end
-      settle_tail();
+      settle_link();
     end
   end
 
@@ -559,14 +594,14 @@ module pfc_tb_latency #(
         got_nominal,
         expected_nominal
     );
-  a_dec_after_tail_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) check_tail |-> tail_got == tail_expected)
+  a_dec_link_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_link |-> link_got == link_expected)
   else
     $error(
-        "pfc_tb_latency: beat of cycle %0d after a tail has nominal slot %0d, expected %0d",
-        tail_beat_cycle,
-        tail_got,
-        tail_expected
+        "pfc_tb_latency: frame start of cycle %0d has nominal slot %0d, expected %0d from the record of the frame before",
+        link_beat_cycle,
+        link_got,
+        link_expected
     );
   a_dec_saturated_slot :
   assert property (@(posedge clk) disable iff (!rst_n) check_bound |-> expected_nominal <= got_nominal)
@@ -603,11 +638,11 @@ module pfc_tb_latency #(
     );
 
   final begin
-    count_tail_unread += tail_checks.size();
+    count_link_unread += link_checks.size();
     $display(
-        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d after a tail (%0d checked on the record, %0d records not read), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot",
-        count_frames, count_anchored_frames, count_chained, count_tail_waiting, count_tail_checked,
-        count_tail_unread, count_steps, count_bounded, count_markers, count_closing,
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot",
+        count_frames, count_anchored_frames, count_chained, count_link_checked, count_link_unread,
+        count_link_hidden, count_steps, count_bounded, count_markers, count_closing,
         count_unchecked);
   end
 
