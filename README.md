@@ -261,12 +261,14 @@ These are open today. Each stays listed until it is fixed.
   into a running generator. The top-level loopback scenarios do, through
   BIST_CTRL writes.
 - An overrun can cut a frame's tail without any mark at decoded out, so
-  the latency checker of the testbench takes the tail steps received from
-  the frame's record. The first step after a terminated frame is checked
-  only when the host reads that record (DEC_CMPL_W0 and DEC_CMPL_W1) before
-  it pops it, and the run reports how many were not. A beat with a
-  saturated wait is checked against its lower bound only, and a closing
-  beat for its fields.
+  the latency checker of the testbench takes the steps that a frame
+  received from its record. A frame start that follows a terminated, short,
+  overflowed or lost frame is checked only when the host reads the records
+  in between (DEC_CMPL_W0 and DEC_CMPL_W1) before it pops them, and not when
+  a frame with steps but no decoded beat lies in between. The run reports
+  how many frame starts were left unchecked. A beat with a saturated wait
+  is checked against its lower bound only, and a closing beat for its
+  fields.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
