@@ -134,7 +134,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Cover points of the test plan | all hit | 41 of 41 at 17ec947, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes; not measured on the final RTL | `make test coverage-report` |
 | CI run time | about half an hour | not measured in one run on the final commit. A run on 1a32a14 was stopped after 42 minutes, when one grouped compile unit of the default build had compiled for 28 minutes and the length-limit test had run for 28 minutes (its latency checker copied a queue on every step). Both are fixed. Run apart on the final commit: `make lint elab formal` passes in about 15 minutes; the rest is given in the rows above. The default build's slowest generated file still compiles for about 15 minutes with coverage, so CI is expected to take well over half an hour | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass at 3f07d2e, in 16 min 24 s with `JOBS=3` on builds that were already compiled; the latency checker checked 445 frame starts against their place, 922 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,815 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 2c2a0fb; not run on the final RTL | `make sweep` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 1a387ca (28 min 21 s with `JOBS=3 BUILD_PARALLEL=1`, of which 28 min building on a shared machine); the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -101.0 ps and 30,780 cells (from -2,298.4 ps and 31,959 cells) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
