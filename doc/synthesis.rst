@@ -279,6 +279,16 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 1 h 03 min 54 s
      - 7.2 GB
      - ``make synth``
+   * - ``pfc_top``
+     - main at 9695550 (shorter LLR-input loop, hold-free RAM readers,
+       table copies and descriptor entries in tiles, smaller noise
+       generator)
+     - 2,215,665 (2,680)
+     - 743,875
+     - +159.9
+     - 41 min 34 s
+     - 5.8 GB
+     - ``make synth``
    * - ``pfc_syn_rmrx``
      - 6cf154b (LLR input before the shorter loop)
      - 31,959 (3)
@@ -434,8 +444,38 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-The default build at e9ab2ef has 2,920,195 standard cells and 2,658
-macros, with a TNS of -10,296,002 ps and a hold slack of -2.3 ps at BC
+The default build at 9695550 meets 333 MHz at WC after synthesis, with a
+worst setup slack of +159.9 ps and no failing endpoint. It has 2,215,665
+standard cells and 2,680 macros, and the hold slack at BC before clock
+tree synthesis is -2.3 ps. Synthesis took 41 min 34 s with a 5.8 GB peak,
+on a machine shared with other jobs. ``syn/paths.sh`` with
+``SLACK_MAX=600`` finds 3,803 endpoints within 600 ps of the clock, and
+every one of them starts in the LLR input. They end in the window and
+buffer state of ``pfc_rmrx_buf`` (3,776, worst +241.5 ps), in the event
+counters of ``pfc_regs`` (21, worst +159.9 ps) and in the completion-queue
+backlog of ``pfc_sched`` (6, worst +262.8 ps). Every path that starts in
+another unit passes by more than 600 ps. By unit:
+
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dec_core``       1,768,593    2,592
+``pfc_bist``           226,577      0
+``pfc_rmrx``           84,361       10
+``pfc_enc``            48,221       0
+``pfc_dout``           41,913       2
+``pfc_cmpl_q`` x 2     18,192       0
+``pfc_desc_q`` x 2     8,386        4
+``pfc_regs``           7,759        0
+``pfc_sched_enc``      3,515        0
+``pfc_rmtx``           1,809        0
+RAM tiles              4,410        72
+glue in ``pfc_top``    1,929        0
+total                  2,215,665    2,680
+=====================  ===========  =======
+
+The table copies are in the RAM tiles. The run before, at e9ab2ef, had
+2,920,195 standard cells and 2,658 macros, with a TNS of -10,296,002 ps and a hold slack of -2.3 ps at BC
 before clock tree synthesis. Synthesis took 1 h 03 min 54 s with a 7.2 GB
 peak, on a machine shared with eight other jobs. The 30 worst endpoints
 are all in the LLR input. The worst path runs from the window count of
@@ -469,7 +509,7 @@ fakeregfile tiles (``pfc_tbl`` synthesized alone at the default
 configuration is 3,316 cells and 33 macros, +859.1 ps), every processor RAM
 has lost its read hold, the noise generator is about 30% smaller and the
 LLR-input loop is shorter (``pfc_syn_rmrx`` from -2,298.4 ps to -101.0 ps).
-The full build has not been run again with these changes.
+The run at 9695550 above has all of these changes.
 
 The earlier run at 9adbc25 had 2,878,578 standard cells and 2,658
 macros, a TNS of -12,334,886 ps and a hold slack of -2.3 ps at BC before
