@@ -1354,7 +1354,14 @@ class DecoderPath:
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
         if dropped:
-            self.nodesc.append((cycle, self._release(cycle)))
+            # The beat stays in the buffer while a step in its half 0 waits for its slot, and only then does the
+            # input reach the frame start in half 1.
+            decided = self._release(cycle)
+            for step in carried:
+                last = step.slot if step.slot is not None and step.slot >= 0 else step.hold
+                if last is not None:
+                    decided = max(decided, last + 1)
+            self.nodesc.append((cycle, decided))
 
         # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
         # held while a beat ahead of it holds a step that waits for its slot.
