@@ -1300,6 +1300,184 @@ def dec_mmax_chain(cfg, seed, name):
     return sc
 
 
+# DECODER SOFT RESET NEXT TO DROPPED BEATS
+LLR_FIRST = 9      # cycle of an LLR beat queued with gap 0 at the start of a scenario
+HOST_WRITE = 3     # cycles from an A command to the B cycle of the write that follows it
+
+
+class Timeline:
+    """LLR beats placed at given cycles, for scenarios that time host writes against them."""
+
+    def __init__(self, sc):
+        self.sc = sc
+        self.last = LLR_FIRST - 1
+
+    def gap_to(self, cycle):
+        assert cycle > self.last, (cycle, self.last)
+        return cycle - self.last - 1
+
+    def beat(self, cycle, halves, tag=0, sof=0, eof=0):
+        """One beat of random LLRs at `cycle`: `halves` 1 or 2, sof and eof as half masks."""
+        sc = self.sc
+        data = sc.rng.getrandbits(12 * sc.cfg.lanes) if halves == 2 else sc.rng.getrandbits(6 * sc.cfg.lanes)
+        user = int(halves == 1) | sof << 1 | eof << 3
+        for h in range(2):
+            if sof >> h & 1:
+                user |= tag << (7 + 16 * h)
+        sc.llr.append((self.gap_to(cycle), data, user, int(eof != 0)))
+        self.last = cycle
+
+    def stream(self, stream, cycle):
+        """Beats of an LlrStream from `cycle` on; returns the cycle of each beat."""
+        beats = stream.write(noisy(self.sc, 0.5), self.gap_to(cycle))
+        cycles = []
+        for gap, *_ in beats:
+            self.last += 1 + gap
+            cycles.append(self.last)
+        return cycles
+
+
+def behind_frame(stream, tag, odd):
+    """A terminated frame with an even number of halves, or an odd number that ends with a one-half step."""
+    for rate in (1, 2, 3):
+        for length in range(6, 40):
+            frame = {"length": length, "slot": 0, "rate": rate, "term": 1, "tag": tag}
+            steps = half_steps(stream, frame)
+            one_half_end = len(steps) == 1 or steps[-1] != steps[-2]
+            if len(steps) % 2 == int(odd) and (one_half_end or not odd):
+                return frame
+    raise SystemExit(f"no frame with {'an odd' if odd else 'an even'} number of halves")
+
+
+def dec_nodesc_reset(cfg, seed, name, kind):
+    """Decoder soft resets next to LLR beats dropped for want of a descriptor; NO_DESC is read after each one.
+
+    In every trial DEC_SRST is set at one offset from a beat with a frame start and no descriptor, and the
+    offsets of a kind sweep the cycles in which that beat arrives, goes through the input, or waits behind
+    held beats, so some trial meets each case whatever the input's own stages. The kinds, one scenario
+    each, are:
+    - arrive: the beat comes to an idle input, or right after the last beat of a bound frame, or starts a
+      frame of four beats that the reset cuts;
+    - open: the beat carries the tag of a descriptor, or a tag behind or ahead of it, and the descriptor was
+      pushed three cycles before the reset, so it is not yet open for comparison;
+    - behind: lost descriptors hold the steps of a bound frame back, and the beat waits behind them, either
+      as a beat of its own or in half 1 of the beat whose half 0 holds the frame's last step.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200}
+    window = 600
+    tag = [0x3000]
+
+    def new_tag():
+        tag[0] += 1
+        return tag[0]
+
+    def reset_at(cycle, hold=6):
+        sc.until(cycle - HOST_WRITE)
+        sc.w(pm.CTRL, 2)
+        sc.idle(hold)
+        sc.w(pm.CTRL, 0)
+        sc.last_term[1] = 1
+        sc.drain(1)
+        sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+
+    def trial():
+        start = state["cycle"]
+        state["cycle"] += window
+        return start
+
+    if kind == "arrive":
+        nodesc_arrive(sc, line, trial, new_tag, reset_at)
+    elif kind == "open":
+        nodesc_open(sc, line, trial, new_tag)
+    else:
+        nodesc_behind(sc, line, trial, new_tag, reset_at, tag)
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
+def nodesc_arrive(sc, line, trial, new_tag, reset_at):
+    sc.comment("arrive: one beat on an idle input")
+    for offset in range(-1, 9):
+        start = trial()
+        sc.comment(f"reset {offset} cycles after the beat")
+        line.beat(start, 2, new_tag(), sof=1, eof=2)
+        reset_at(start + offset)
+
+    sc.comment("arrive: a frame of four beats with no descriptor, cut by the reset")
+    for offset in range(0, 6):
+        start = trial()
+        sc.comment(f"reset {offset} cycles after the first beat")
+        frame_tag = new_tag()
+        for i in range(4):
+            line.beat(start + i, 2, frame_tag, sof=int(i == 0), eof=2 * int(i == 3))
+        reset_at(start + offset)
+
+    sc.comment("arrive: a frame start in half 1, behind a half that the input drops after a reset")
+    for offset in range(-1, 5):
+        start = trial()
+        sc.comment(f"reset {offset} cycles after the beat")
+        line.beat(start, 2, new_tag(), sof=2, eof=2)
+        reset_at(start + offset)
+
+    sc.comment("arrive: right after the last beat of a bound frame")
+    for offset in range(-1, 7):
+        start = trial()
+        sc.comment(f"reset {offset} cycles after the beat")
+        stream = LlrStream(sc)
+        stream.add({"length": 6, "slot": 0, "rate": 0, "term": 1, "tag": new_tag()})
+        stream.add({"length": 1, "slot": 0, "rate": 0, "term": 0, "tag": new_tag(), "fate": "nodesc"})
+        stream.push_descriptors()
+        cycles = line.stream(stream, start)
+        reset_at(cycles[-1] + offset)
+
+
+def nodesc_open(sc, line, trial, new_tag):
+    sc.comment("open: the head descriptor was pushed three cycles before the reset")
+    for relation in ("same", "behind", "ahead"):
+        for offset in range(-3, 4):
+            start = trial()
+            pushed = new_tag()
+            beat_tag = {"same": pushed, "behind": pushed - 1, "ahead": pushed + 1}[relation]
+            sc.comment(f"tag {relation}, beat {offset} cycles after the push")
+            sc.w(pm.DEC_DESC_LEN, 4)
+            sc.until(start - HOST_WRITE)
+            sc.w(pm.DEC_DESC_PUSH, 0 | 0 << 1 | 1 << 3 | pushed << 16)
+            sc.last_term[1] = 1
+            sc.outstanding[1].append(pushed)
+            line.beat(start + offset, 2, beat_tag, sof=1, eof=2)
+            sc.w(pm.CTRL, 2)
+            sc.idle(6)
+            sc.w(pm.CTRL, 0)
+            sc.drain(1)
+            sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+
+
+def nodesc_behind(sc, line, trial, new_tag, reset_at, tag):
+    lost = min(5, sc.cfg.dec_desc_depth - 1)
+    for layout in ("own beat", "half 1"):
+        sc.comment(f"behind: {lost} lost descriptors hold the frame back, the frame start in its {layout}")
+        for offset in range(-1, lost + 5):
+            start = trial()
+            stream = LlrStream(sc)
+            frame_tag = new_tag() + lost
+            tag[0] = frame_tag
+            frame = behind_frame(stream, frame_tag, layout == "half 1")
+            for i in range(lost):
+                sc.push(1, 3, 1, 0, 1, tag=frame_tag - lost + i)
+            stream.add(frame)
+            stream.add({"length": 1, "slot": 0, "rate": 0, "term": 0, "tag": new_tag(), "fate": "nodesc"})
+            stream.push_descriptors()
+            cycles = line.stream(stream, start)
+            halves = len(stream.frames[0]["halves"])
+            sc.comment(f"reset {offset} cycles after the beat with the frame start")
+            reset_at(cycles[halves // 2] + offset)
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -1522,6 +1700,12 @@ def build_list():
         ("small_dec_mmax_chain", SMALL, "dec", lambda n: dec_mmax_chain(SMALL, 70, n)),
         ("lanes1_dec_mmax_chain", lanes1, "dec", lambda n: dec_mmax_chain(lanes1, 71, n)),
         ("m64_dec_mmax_chain", m64, "dec", lambda n: dec_mmax_chain(m64, 72, n)),
+        ("small_dec_nodesc_arrive", SMALL, "dec", lambda n: dec_nodesc_reset(SMALL, 73, n, "arrive")),
+        ("small_dec_nodesc_open", SMALL, "dec", lambda n: dec_nodesc_reset(SMALL, 74, n, "open")),
+        ("small_dec_nodesc_behind", SMALL, "dec", lambda n: dec_nodesc_reset(SMALL, 75, n, "behind")),
+        ("lanes1_dec_nodesc_arrive", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 76, n, "arrive")),
+        ("lanes1_dec_nodesc_open", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 77, n, "open")),
+        ("lanes1_dec_nodesc_behind", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 78, n, "behind")),
     ] + sweep_list()
 
 

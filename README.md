@@ -222,12 +222,13 @@ These are open today. Each stays listed until it is fixed.
   flops are still X. Whether this is X pessimism of the netlist or a
   decision that reads window words beyond the count is not settled, and
   the reworked LLR input has not been run at gate level.
-- The reset count of NO_DESC still gives up, and may count one beat short,
-  when a frame start with no descriptor sits in the arrival stages at a
-  decoder soft reset and no drop for want of a descriptor is running, when
-  the head is valid but pushed less than four cycles before, or when such a
-  frame start is in the unconsumed part of the window. No test reaches
-  these cases.
+- NO_DESC misses the beats dropped for want of a descriptor in the two
+  cycles before a decoder soft reset starts. This holds for a frame start
+  with no descriptor on an idle input or right after a bound frame, for one
+  whose head descriptor was pushed less than four cycles before the reset,
+  and for one that leaves the buffer behind steps held back by lost
+  descriptors. The scenarios `small_dec_nodesc_arrive`, `_open` and
+  `_behind` and their `lanes1_` versions reach each case and fail.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
