@@ -67,6 +67,11 @@ FLOP_TYPES := \$$dff,\$$adff,\$$aldff,\$$dffsr,\$$dffe,\$$adffe,\$$aldffe,\$$dff
 PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_top.$(net); select -assert-none w:u_top.$(net) %ci*:-$(FLOP_TYPES) t:* %i;)
 
 # UNIT TESTS
+# Scenarios of a unit testbench listed in dv/tests/known_issues.txt as
+# unit:<unit>:<scenario> are run on every seed and reported, and their errors
+# do not fail the run.
+unit_known = $(shell sed -n 's/^unit:$(1):\([a-z][a-z0-9_]*\) .*/\1/p' dv/tests/known_issues.txt | paste -sd, -)
+
 unit:
 	@$(MAKE) --no-print-directory $(BUILD)/unit/$(UNIT)/pass
 
@@ -76,8 +81,8 @@ $(BUILD)/unit/%/pass: FORCE
 	@$(VERILATOR) $(TEST_FLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* -o sim \
 	  $$(cat dv/unit/$*/rtl.f dv/unit/$*/files.f 2>/dev/null | grep -vx dv/unit/$*/tb_$*.sv) dv/unit/$*/tb_$*.sv \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL build tb_$*"; tail -20 $(BUILD)/unit/$*/build.log; exit 1; }
-	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) $(COVER_FILE) > run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" run.log; then echo "PASS tb_$*"; touch pass; \
+	@cd $(BUILD)/unit/$* && ./obj/sim $(RUN_FLAGS) $(COVER_FILE) +KNOWN=$(call unit_known,$*) > run.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" run.log; then echo "PASS tb_$*"; grep "^KNOWN \|listed as a known issue" run.log || true; touch pass; \
 	  else echo "FAIL tb_$* (exit $$rc)"; tail -20 run.log; exit 1; fi
 
 FORCE:
@@ -91,7 +96,8 @@ $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	  fail=0; for seed in $$(seq 2 $$count); do \
 	    case " $$known " in *" $$seed "*) continue;; esac; \
 	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; rm -f $$dir/coverage.dat; \
-	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed $(COVER_FILE) > run.log 2>&1) \
+	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed $(COVER_FILE) \
+	           +KNOWN=$(call unit_known,$*) > run.log 2>&1) \
 	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); fi; \
 	  done; \
 	  if [ $$fail -eq 0 ]; then echo "PASS tb_$* seeds 2 to $$count"; touch $@; else exit 1; fi
@@ -117,6 +123,7 @@ unit-seeds:
 known-units: unit-tests
 	@{ grep '^unit:' dv/tests/known_issues.txt || true; } | while read -r name reason; do \
 	  unit=$$(echo $$name | cut -d: -f2); seed=$$(echo $$name | cut -d: -f3); \
+	  case $$seed in *[!0-9]*) continue;; esac; \
 	  dir=$(BUILD)/unit/$$unit/seed$$seed; mkdir -p $$dir; \
 	  if (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed > run.log 2>&1) \
 	     && grep -q "^PASS tb_$$unit" $$dir/run.log; \

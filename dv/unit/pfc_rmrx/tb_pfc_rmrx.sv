@@ -39,20 +39,23 @@ module tb_pfc_rmrx;
     FATE_SHORT_NO_EOF,
     FATE_LONG,
     FATE_STEP_CUT,  // the last step is missing and so is eof
-    FATE_LONG_ONE   // one excess half
+    FATE_LONG_ONE  // one excess half
   } fate_e;
 
   typedef struct {
-    desc_t        desc;
-    bit           fresh;
-    int           record;
-    int           active;
-    int           offset;
-    int           start_phase;
-    int           start_period;
-    int           expected;  // steps, tail included
-    fate_e        fate;
-    bit           stale_before;  // a frame with no descriptor is sent ahead of this one
+    desc_t desc;
+    bit    fresh;
+    int    record;
+    int    active;
+    int    offset;
+    int    start_phase;
+    int    start_period;
+    int    expected;      // steps, tail included
+    fate_e fate;
+    bit    stale_before;  // a frame with no descriptor is sent ahead of this one
+    int    stale_count;   // further frames with stale tags sent ahead of this one
+    int    stale_steps;   // their length in steps, 0 for 1 to 5
+    int    pause;         // idle cycles ahead of its halves and those of its stale frames
   } frame_t;
 
   typedef struct {
@@ -61,45 +64,50 @@ module tb_pfc_rmrx;
     bit                eof;
     bit                mrk;
     int                tag;
-    int                step;  // step of the stream the half belongs to, for paced beats
+    int                step;   // step of the stream the half belongs to, for paced beats
+    int                pause;  // idle cycles before the beat that starts with this half
   } half_t;
 
   typedef struct {
-    int                  cycle;
-    logic [2*HALF_W-1:0] data;
+    int                   cycle;
+    logic [2*HALF_W-1:0]  data;
     logic [PK_USER_W-1:0] user;
   } beat_t;
 
   typedef struct {
-    bit         close;
-    int         cycle;
-    ctx_t       ctx;
-    bit         marker;
-    int         wait_cycles;
-    lane_llr_t  llr_u;
-    lane_llr_t  llr_v;
-    bit         short_frame;
-    bit         long_frame;
-    bit         overrun;
-    bit         underrun;
+    bit        close;
+    int        cycle;
+    ctx_t      ctx;
+    bit        marker;
+    int        wait_cycles;
+    lane_llr_t llr_u;
+    lane_llr_t llr_v;
+    bit        short_frame;
+    bit        long_frame;
+    bit        overrun;
+    bit        underrun;
   } expect_t;
 
   // TABLES
-  int           tail_len         [2][CFG.t_max];
-  tbl_code_t    code             [2];
+  int tail_len[2][CFG.t_max];
+  tbl_code_t code[2];
   tbl_code_t [1:0] code_packed;
 
   // SCENARIO
-  frame_t       frames           [$];
-  half_t        halves           [$];
-  beat_t        beats            [$];
-  expect_t      expected         [$];
-  int           desc_action      [$];  // 1 bind, 0 lost, in descriptor order
-  int           exp_overrun;
-  int           exp_no_desc;
-  int           exp_underrun;
-  int           exp_short;
-  int           exp_long;
+  frame_t frames[$];
+  half_t halves[$];
+  beat_t beats[$];
+  expect_t expected[$];
+  int desc_action[$];  // 1 bind, 0 lost, in descriptor order
+  int exp_overrun;
+  int exp_no_desc;
+  int exp_underrun;
+  int exp_short;
+  int exp_long;
+  int exp_lost;
+  int capacity_edges;  // beats kept only because a step in the slot before freed one
+  bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
+  bit two_step_after_lost[4];  // the same, bound right after a lost take
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -242,7 +250,7 @@ module tb_pfc_rmrx;
       end else begin
         int sum;
         sum = frames[i-1].start_phase + int'(frames[i-1].desc.length);
-        f.start_phase  = sum % t;
+        f.start_phase = sum % t;
         f.start_period = (frames[i-1].start_period + sum / t) % 128;
       end
       f.expected = f.desc.length;
@@ -251,6 +259,9 @@ module tb_pfc_rmrx;
       end
       f.fate = FATE_NORMAL;
       f.stale_before = 1'b0;
+      f.stale_count = 0;
+      f.stale_steps = 0;
+      f.pause = 0;
       if ($urandom_range(99) < error_pct) begin
         f.fate = fate_e'(1 + $urandom_range(3));
         if (!allow_lost && f.fate == FATE_LOST) f.fate = FATE_LONG;
@@ -285,13 +296,16 @@ module tb_pfc_rmrx;
     end else begin
       int sum;
       sum = frames[i-1].start_phase + int'(frames[i-1].desc.length);
-      f.start_phase  = sum % t;
+      f.start_phase = sum % t;
       f.start_period = (frames[i-1].start_period + sum / t) % 128;
     end
     f.expected = length;
     if (term) f.expected += tail_len[f.desc.slot][(f.start_phase+length)%t];
     f.fate = fate;
     f.stale_before = 1'b0;
+    f.stale_count = 0;
+    f.stale_steps = 0;
+    f.pause = 0;
     frames.push_back(f);
   endtask
 
@@ -330,12 +344,13 @@ module tb_pfc_rmrx;
     int keep;
     for (int j = 0; j < steps; j++) begin
       half_t h;
-      h.llr = random_llr();
-      h.sof = (j == 0);
-      h.eof = 1'b0;
-      h.mrk = ($urandom_range(3) == 0);
-      h.tag = tag;
-      h.step = stream_step;
+      h.llr   = random_llr();
+      h.sof   = (j == 0);
+      h.eof   = 1'b0;
+      h.mrk   = ($urandom_range(3) == 0);
+      h.tag   = tag;
+      h.step  = stream_step;
+      h.pause = 0;
       stream_step++;
       frame_halves.push_back(h);
       if (v_sent(slot, rate, j)) begin
@@ -360,12 +375,13 @@ module tb_pfc_rmrx;
       extra = (fate == FATE_LONG_ONE) ? 1 : 1 + $urandom_range(3);
       for (int e = 0; e < extra; e++) begin
         half_t h;
-        h.llr = random_llr();
-        h.sof = 1'b0;
-        h.eof = 1'b0;
-        h.mrk = 1'b0;
-        h.tag = tag;
-        h.step = stream_step;
+        h.llr   = random_llr();
+        h.sof   = 1'b0;
+        h.eof   = 1'b0;
+        h.mrk   = 1'b0;
+        h.tag   = tag;
+        h.step  = stream_step;
+        h.pause = 0;
         stream_step++;
         frame_halves.push_back(h);
       end
@@ -376,18 +392,41 @@ module tb_pfc_rmrx;
     foreach (frame_halves[i]) halves.push_back(frame_halves[i]);
   endtask
 
+  // Tag of the descriptor at the head when the halves ahead of frame index
+  // arrive: the first of the lost descriptors just before it, or its own.
+  function automatic int head_tag_before(int index);
+    int first;
+    first = index;
+    while (first > 0 && frames[first-1].fate == FATE_LOST) first--;
+    return int'(frames[first].desc.tag);
+  endfunction
+
   task automatic make_halves(int stale_tail);
+    int pause;
     halves.delete();
     stream_step = 0;
+    pause = 0;
     foreach (frames[i]) begin
       frame_t f;
+      int first;
       f = frames[i];
+      first = halves.size();
+      pause += f.pause;
       if (f.stale_before) begin
         push_frame_halves(int'(f.desc.tag) - 2 - $urandom_range(200), 0, $urandom_range(3),
                           1 + $urandom_range(4), FATE_NORMAL);
       end
+      // Stale tags lie behind the head, so these frames have no descriptor.
+      for (int s = 0; s < f.stale_count; s++) begin
+        push_frame_halves(head_tag_before(i) - 1 - $urandom_range(200), 0, $urandom_range(3),
+                          (f.stale_steps > 0) ? f.stale_steps : 1 + $urandom_range(4), FATE_NORMAL);
+      end
       if (f.fate != FATE_LOST) begin
         push_frame_halves(f.desc.tag, f.desc.slot, f.desc.rate, f.expected, f.fate);
+      end
+      if (halves.size() > first) begin
+        halves[first].pause = pause;
+        pause = 0;
       end
     end
     if (stale_tail) begin
@@ -410,6 +449,10 @@ module tb_pfc_rmrx;
       if (frame_gap > 0 && count == 2 && halves[h+1].sof) begin
         count = 1;
       end
+      if (count == 2 && halves[h+1].pause > 0) begin
+        count = 1;
+      end
+      cycle += halves[h].pause;
       if (frame_gap > 0 && halves[h].sof && h > 0) begin
         cycle += frame_gap;
       end
@@ -445,13 +488,16 @@ module tb_pfc_rmrx;
   // second half is made, so the stream is packed at line rate.
   task automatic make_paced_beats(int start_cycle);
     int h;
+    int shift;
     beats.delete();
     h = 0;
+    shift = 0;
     while (h < halves.size()) begin
       beat_t b;
       int count;
-      count = (h + 1 < halves.size()) ? 2 : 1;
-      b.cycle = start_cycle + halves[h+count-1].step + ((count == 1) ? 1 : 0);
+      count = (h + 1 < halves.size() && halves[h+1].pause == 0) ? 2 : 1;
+      shift += halves[h].pause;
+      b.cycle = start_cycle + shift + halves[h+count-1].step + ((count == 1) ? 1 : 0);
       b.data = '0;
       b.user = '0;
       b.user[0] = (count == 1);
@@ -480,10 +526,10 @@ module tb_pfc_rmrx;
   // bound in the slot of its first step, and a frame with no complete step
   // or a close that no first step carries takes a slot of its own.
   typedef struct {
-    int  cycle;
-    int  last_slot_of_beat;  // latest slot of a step with an LLR in the beat
-    int  pending;  // halves of incomplete steps
-    bit  never;    // dropped, or discarded after a drop before any frame start
+    int cycle;
+    int last_slot_of_beat;  // latest slot of a step with an LLR in the beat
+    int pending;  // halves of incomplete steps
+    bit never;  // dropped, or discarded after a drop before any frame start
   } held_t;
 
   held_t held[$];
@@ -523,6 +569,10 @@ module tb_pfc_rmrx;
     exp_underrun = 0;
     exp_short = 0;
     exp_long = 0;
+    exp_lost = 0;
+    capacity_edges = 0;
+    two_step_start = '{default: '{default: 1'b0}};
+    two_step_after_lost = '{default: 1'b0};
     mode = 0;
     head = 0;
     frame_index = -1;
@@ -568,6 +618,27 @@ module tb_pfc_rmrx;
         end
       end
 
+      // Occupancy as it stood before the step in the slot just ending freed
+      // its beat, with the beat of the cycle before added.
+      begin
+        bit counting;
+        int before_release;
+        counting = 1'b0;
+        before_release = 0;
+        foreach (held[i]) begin
+          if (held[i].cycle == cycle - 1 || (held[i].cycle < cycle - 1 &&
+              (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle - 1))) begin
+            counting = 1'b1;
+          end
+          if (counting && held[i].cycle < cycle && !held[i].never) begin
+            before_release++;
+          end
+        end
+        if (occupancy < int'(CFG.llr_buf_depth) && before_release >= int'(CFG.llr_buf_depth)) begin
+          capacity_edges++;
+        end
+      end
+
       if ($test$plusargs("DUMP")) begin
         string list;
         list = "";
@@ -600,7 +671,7 @@ module tb_pfc_rmrx;
 
       dead = 1'b0;
       held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b0});
-      count = beats[b].user[0] ? 1 : 2;
+      count  = beats[b].user[0] ? 1 : 2;
       nodesc = 1'b0;
       for (int k = 0; k < count; k++) begin
         half_t x;
@@ -630,6 +701,10 @@ module tb_pfc_rmrx;
               frame_index = head;
               head++;
               desc_action.push_back(1);
+              if (frames[frame_index].desc.length == 2) begin
+                two_step_start[frames[frame_index].desc.rate][k] = 1'b1;
+                if (lost_count > 0) two_step_after_lost[frames[frame_index].desc.rate] = 1'b1;
+              end
               mode = 1;
               step = 0;
               frame_steps = 0;
@@ -642,6 +717,7 @@ module tb_pfc_rmrx;
               break;
             end else if (distance < 32768) begin
               desc_action.push_back(0);
+              exp_lost++;
               lost_count++;
               if (frames[head].fresh) begin
                 segment_open = 0;
@@ -653,8 +729,7 @@ module tb_pfc_rmrx;
             end
           end
           if (lost_count > 0) begin
-            head_free = ((cycle > head_free) ? cycle : head_free) +
-                TAKE_SPACING * lost_count;
+            head_free = ((cycle > head_free) ? cycle : head_free) + TAKE_SPACING * lost_count;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
           if (mode == 2) begin
@@ -693,8 +768,8 @@ module tb_pfc_rmrx;
                 continue;
               end
               pend_valid = 1'b1;
-              pend_half = x;
-              pend_beat = held.size() - 1;
+              pend_half  = x;
+              pend_beat  = held.size() - 1;
               held[pend_beat].pending++;
               continue;
             end
@@ -705,10 +780,10 @@ module tb_pfc_rmrx;
           end else begin
             u_half = pend_half;
             u_beat = pend_beat;
-            v_llr = x.llr;
+            v_llr  = x.llr;
             held[pend_beat].pending--;
             pend_valid = 1'b0;
-            complete = 1'b1;
+            complete   = 1'b1;
           end
 
           // Step complete
@@ -739,7 +814,7 @@ module tb_pfc_rmrx;
               head_free = slot + TAKE_SPACING;
             end
             nominal_valid = 1'b1;
-            nominal_last = nominal;
+            nominal_last  = nominal;
             if (close_valid) begin
               close_valid = 1'b0;
               if (close_beat >= 0 && held[close_beat].last_slot_of_beat < slot) begin
@@ -822,7 +897,7 @@ module tb_pfc_rmrx;
   // of its own, and the dropped u half it holds is held until then.
   task automatic settle_close(int slot);
     close_valid = 1'b0;
-    last_slot = slot;
+    last_slot   = slot;
     if (close_beat >= 0 && held[close_beat].last_slot_of_beat < slot) begin
       held[close_beat].last_slot_of_beat = slot;
     end
@@ -894,6 +969,7 @@ module tb_pfc_rmrx;
   int got_underrun;
   int got_short;
   int got_long;
+  int got_lost;
   int got_steps;
   int got_closes;
   int max_wait_seen;
@@ -903,6 +979,33 @@ module tb_pfc_rmrx;
   bit quiet = 1'b0;
 
   int scenario_errors;
+  string known_list;  // scenarios listed as known issues, comma separated
+
+  // A scenario listed as a known issue is run and reported, and its errors
+  // do not fail the run.
+  function automatic bit listed_known(string name);
+    string item;
+    item = "";
+    for (int i = 0; i <= known_list.len(); i++) begin
+      if (i == known_list.len() || known_list[i] == ",") begin
+        if (item == name) return 1'b1;
+        item = "";
+      end else begin
+        item = {item, string'(known_list[i])};
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic settle_known(string name);
+    if (!listed_known(name)) return;
+    if (scenario_errors != 0) begin
+      $display("KNOWN %s: %0d errors, listed as a known issue", name, scenario_errors);
+      errors -= scenario_errors;
+    end else begin
+      $display("PASS %s (listed as a known issue; remove it from the list)", name);
+    end
+  endtask
 
   task automatic error(string message);
     errors++;
@@ -954,8 +1057,14 @@ module tb_pfc_rmrx;
     // dropped before it
     if (quiet && (out_valid || out_close || dec_head_bind || dec_head_lost ||
                   |(events.pulse & ~(NUM_CNT'(1) << CNT_NO_DESC)))) begin
-      error($sformatf("output during reset: step %b close %b bind %b lost %b events %h", out_valid,
-                      out_close, dec_head_bind, dec_head_lost, events.pulse));
+      error($sformatf(
+            "output during reset: step %b close %b bind %b lost %b events %h",
+            out_valid,
+            out_close,
+            dec_head_bind,
+            dec_head_lost,
+            events.pulse
+            ));
     end
 
     // Descriptor head
@@ -966,8 +1075,8 @@ module tb_pfc_rmrx;
       if (act_ptr >= desc_action.size()) begin
         error("descriptor action beyond the model");
       end else if (desc_action[act_ptr] != int'(dec_head_bind)) begin
-        error($sformatf("descriptor %0d: expected %s", act_ptr,
-                        desc_action[act_ptr] ? "bind" : "lost"));
+        error($sformatf(
+              "descriptor %0d: expected %s", act_ptr, desc_action[act_ptr] ? "bind" : "lost"));
       end
       act_ptr++;
       desc_ptr++;
@@ -986,12 +1095,22 @@ module tb_pfc_rmrx;
         exp_ptr++;
         if (!out_valid && (out_step.ctx.record != e.ctx.record || out_step.ctx.tag != e.ctx.tag ||
                            out_short != 1'b1 || out_overrun != e.overrun)) begin
-          error($sformatf("close of tag %h: got tag %h, short %b, overrun %b (expected %b)",
-                          e.ctx.tag, out_step.ctx.tag, out_short, out_overrun, e.overrun));
+          error($sformatf(
+                "close of tag %h: got tag %h, short %b, overrun %b (expected %b)",
+                e.ctx.tag,
+                out_step.ctx.tag,
+                out_short,
+                out_overrun,
+                e.overrun
+                ));
         end
         if (out_close_overrun != e.overrun) begin
-          error($sformatf("close of tag %h: overrun expected %b, got %b", e.ctx.tag, e.overrun,
-                          out_close_overrun));
+          error($sformatf(
+                "close of tag %h: overrun expected %b, got %b",
+                e.ctx.tag,
+                e.overrun,
+                out_close_overrun
+                ));
         end
       end
     end
@@ -1006,58 +1125,89 @@ module tb_pfc_rmrx;
         e = expected[exp_ptr];
         exp_ptr++;
         if (cycle != e.cycle) begin
-          error($sformatf("step %0d of tag %h: expected in cycle %0d, got %0d", e.ctx.phase,
-                          e.ctx.tag, e.cycle, cycle));
+          error($sformatf(
+                "step %0d of tag %h: expected in cycle %0d, got %0d",
+                e.ctx.phase,
+                e.ctx.tag,
+                e.cycle,
+                cycle
+                ));
         end
         if (out_step.ctx != e.ctx) begin
-          error($sformatf("step of tag %h: ctx expected %h, got %h", e.ctx.tag, e.ctx,
-                          out_step.ctx));
+          error($sformatf("step of tag %h: ctx expected %h, got %h", e.ctx.tag, e.ctx, out_step.ctx
+                ));
         end
         if (out_step.marker != e.marker || out_step.wait_cycles != WAIT_W'(e.wait_cycles)) begin
-          error($sformatf("step of tag %h: marker/wait expected %0d/%0d, got %0d/%0d", e.ctx.tag,
-                          e.marker, e.wait_cycles, out_step.marker, out_step.wait_cycles));
+          error($sformatf(
+                "step of tag %h: marker/wait expected %0d/%0d, got %0d/%0d",
+                e.ctx.tag,
+                e.marker,
+                e.wait_cycles,
+                out_step.marker,
+                out_step.wait_cycles
+                ));
         end
         if (out_step.llr_u != e.llr_u || out_step.llr_v != e.llr_v) begin
-          error($sformatf("step of tag %h: LLRs expected %h %h, got %h %h", e.ctx.tag, e.llr_u,
-                          e.llr_v, out_step.llr_u, out_step.llr_v));
+          error($sformatf(
+                "step of tag %h: LLRs expected %h %h, got %h %h",
+                e.ctx.tag,
+                e.llr_u,
+                e.llr_v,
+                out_step.llr_u,
+                out_step.llr_v
+                ));
         end
         if ({out_short, out_long, out_overrun, out_underrun} !=
             {e.short_frame, e.long_frame, e.overrun, e.underrun}) begin
-          error($sformatf("step of tag %h: flags s/l/o/u expected %b%b%b%b, got %b%b%b%b",
-                          e.ctx.tag, e.short_frame, e.long_frame, e.overrun, e.underrun,
-                          out_short, out_long, out_overrun, out_underrun));
+          error($sformatf(
+                "step of tag %h: flags s/l/o/u expected %b%b%b%b, got %b%b%b%b",
+                e.ctx.tag,
+                e.short_frame,
+                e.long_frame,
+                e.overrun,
+                e.underrun,
+                out_short,
+                out_long,
+                out_overrun,
+                out_underrun
+                ));
         end
       end
     end
     if (rst_n && checking && exp_ptr < expected.size() && !expected[exp_ptr].close &&
         expected[exp_ptr].cycle < cycle) begin
-      error($sformatf("step of tag %h missing in cycle %0d", expected[exp_ptr].ctx.tag,
-                      expected[exp_ptr].cycle));
+      error(
+          $sformatf(
+          "step of tag %h missing in cycle %0d", expected[exp_ptr].ctx.tag, expected[exp_ptr].cycle
+          ));
       exp_ptr++;
     end
 
     // Events
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
-      if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP")) $display("rtl overrun cycle %0d", cycle);
+      if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP"))
+        $display("rtl overrun cycle %0d", cycle);
       // A NO_DESC count before the first beat of the stream is one of the
       // stream cut by the reset.
       if (beats.size() != 0 && cycle >= beats[0].cycle) begin
         got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       end
-      if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP")) $display("rtl nodesc cycle %0d", cycle);
+      if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP"))
+        $display("rtl nodesc cycle %0d", cycle);
       got_underrun += int'(events.pulse[CNT_UNDERRUN]);
       got_short += int'(events.pulse[CNT_DEC_SHORT]) * (events.dec_short_two ? 2 : 1);
       got_long += int'(events.pulse[CNT_DEC_LONG]);
+      got_lost += int'(dec_head_lost && !srst);
     end
 
     // Beats for the next cycle
     cycle <= cycle + 1;
     if (beat_ptr < beats.size() && beats[beat_ptr].cycle == cycle + 1) begin
       s_llr_tvalid <= 1'b1;
-      s_llr_tdata  <= beats[beat_ptr].data;
-      s_llr_tuser  <= beats[beat_ptr].user;
-      s_llr_tlast  <= |beats[beat_ptr].user[4:3];
+      s_llr_tdata <= beats[beat_ptr].data;
+      s_llr_tuser <= beats[beat_ptr].user;
+      s_llr_tlast <= |beats[beat_ptr].user[4:3];
       beat_ptr <= beat_ptr + 1;
     end else begin
       s_llr_tvalid <= 1'b0;
@@ -1068,9 +1218,9 @@ module tb_pfc_rmrx;
   end
 
   // SCENARIOS
-  task automatic run_scenario(string name, int frame_count, int error_pct, int max_len,
-                              int v_bias, int idle_pct, int partial_pct, int max_gap,
-                              int stale_tail, int frame_gap, bit allow_lost);
+  task automatic run_scenario(string name, int frame_count, int error_pct, int max_len, int v_bias,
+                              int idle_pct, int partial_pct, int max_gap, int stale_tail,
+                              int frame_gap, bit allow_lost);
     string only;
     scenario = name;
     scenario_errors = 0;
@@ -1081,6 +1231,7 @@ module tb_pfc_rmrx;
     prepare(cycle + 10, frame_count, error_pct, max_len, v_bias, idle_pct, partial_pct, max_gap,
             stale_tail, frame_gap, allow_lost);
     finish(name);
+    settle_known(name);
 
     // Soft reset between scenarios, with the model restarting fresh
     srst <= 1'b1;
@@ -1091,32 +1242,38 @@ module tb_pfc_rmrx;
   endtask
 
   task automatic prepare(int start, int frame_count, int error_pct, int max_len, int v_bias,
-                         int idle_pct, int partial_pct, int max_gap, int stale_tail,
-                         int frame_gap, bit allow_lost);
+                         int idle_pct, int partial_pct, int max_gap, int stale_tail, int frame_gap,
+                         bit allow_lost);
     make_codes(v_bias);
     make_frames(frame_count, error_pct, max_len, allow_lost);
     make_halves(stale_tail);
     make_beats(start, idle_pct, partial_pct, max_gap, frame_gap);
     run_model(start);
+    dump_stream();
+    start_run();
+  endtask
+
+  task automatic dump_stream();
     if ($test$plusargs("DUMP")) begin
       foreach (frames[i]) begin
-        $display("frame %h len %0d exp %0d rate %0d slot %0d term %0d fresh %0d fate %0d stale %0d",
-                 frames[i].desc.tag, frames[i].desc.length, frames[i].expected,
-                 frames[i].desc.rate, frames[i].desc.slot, frames[i].desc.term, frames[i].fresh,
-                 frames[i].fate, frames[i].stale_before);
+        $display(
+            "frame %h len %0d exp %0d rate %0d slot %0d term %0d fresh %0d fate %0d stale %0d/%0d",
+            frames[i].desc.tag, frames[i].desc.length, frames[i].expected, frames[i].desc.rate,
+            frames[i].desc.slot, frames[i].desc.term, frames[i].fresh, frames[i].fate,
+            frames[i].stale_before, frames[i].stale_count);
       end
       foreach (beats[i]) begin
         $display("beat %0d cycle %0d user %h", i, beats[i].cycle, beats[i].user);
       end
       foreach (expected[i]) begin
-        $display("exp %0d close %0d cycle %0d tag %h last %0d", i, expected[i].close,
-                 expected[i].cycle, expected[i].ctx.tag, expected[i].ctx.last);
+        $display("exp %0d close %0d cycle %0d tag %h last %0d wait %0d underrun %0d", i,
+                 expected[i].close, expected[i].cycle, expected[i].ctx.tag, expected[i].ctx.last,
+                 expected[i].wait_cycles, expected[i].underrun);
       end
       for (int slot = 0; slot < 2; slot++) begin
         $display("code %0d t %0d punct %h", slot, code[slot].t, code[slot].punct);
       end
     end
-    start_run();
   endtask
 
   task automatic start_run();
@@ -1129,6 +1286,7 @@ module tb_pfc_rmrx;
     got_underrun = 0;
     got_short = 0;
     got_long = 0;
+    got_lost = 0;
     got_steps = 0;
     got_closes = 0;
     max_wait_seen = 0;
@@ -1147,38 +1305,148 @@ module tb_pfc_rmrx;
       error($sformatf("%0d of %0d descriptor actions seen", act_ptr, desc_action.size()));
     end
     if (got_overrun != exp_overrun || got_no_desc != exp_no_desc ||
-        got_underrun != exp_underrun || got_short != exp_short || got_long != exp_long) begin
+        got_underrun != exp_underrun || got_short != exp_short || got_long != exp_long ||
+        got_lost != exp_lost) begin
       error($sformatf(
-            "events overrun/no_desc/underrun/short/long expected %0d/%0d/%0d/%0d/%0d, got %0d/%0d/%0d/%0d/%0d",
-            exp_overrun, exp_no_desc, exp_underrun, exp_short, exp_long, got_overrun, got_no_desc,
-            got_underrun, got_short, got_long));
+            "events overrun/no_desc/underrun/short/long/lost expected %0d/%0d/%0d/%0d/%0d/%0d, got %0d/%0d/%0d/%0d/%0d/%0d",
+            exp_overrun,
+            exp_no_desc,
+            exp_underrun,
+            exp_short,
+            exp_long,
+            exp_lost,
+            got_overrun,
+            got_no_desc,
+            got_underrun,
+            got_short,
+            got_long,
+            got_lost
+            ));
     end
-    $display("%s: %0d beats, %0d steps, %0d closes, events o/n/u/s/l %0d/%0d/%0d/%0d/%0d, %0d errors",
-             name, beats.size(), got_steps, got_closes, exp_overrun, exp_no_desc, exp_underrun,
-             exp_short, exp_long, scenario_errors);
+    $display(
+        "%s: %0d beats, %0d steps, %0d closes, events o/n/u/s/l/lost %0d/%0d/%0d/%0d/%0d/%0d, %0d errors",
+        name, beats.size(), got_steps, got_closes, exp_overrun, exp_no_desc, exp_underrun,
+        exp_short, exp_long, exp_lost, scenario_errors);
   endtask
 
   typedef enum int {
-    DIR_LOST_RATE,    // a lost descriptor, then a frame of another rate
-    DIR_SHORT_RATES,  // short frames back to back through all four rates
+    DIR_LOST_RATE,     // a lost descriptor, then a frame of another rate
+    DIR_SHORT_RATES,   // short frames back to back through all four rates
     DIR_HALF1_CHAINS,  // chains that start in half 1 at every rate, packed at line rate
     DIR_ONE_STEPS,     // one-step frames of one chain through all four rates
-    DIR_CONSUME_TWO    // two halves leave before a frame start, from a step or a drop
+    DIR_CONSUME_TWO,   // two halves leave before a frame start, from a step or a drop
+    DIR_STALE_LOST,    // lost descriptors, a two-step frame, stale one-step frames, then its chain
+    DIR_HALF_FRAMES,   // one-half and one-step frames back to back behind eight lost descriptors
+    DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
+    DIR_TWO_STEPS      // two-step frames back to back, some right after lost descriptors
   } directed_e;
 
-  task automatic run_directed(string name, directed_e kind, bit v_last, bit paced);
+  localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
+  localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
+  localparam int PACE_PACKED = 2;  // two halves in every beat, no idle cycle
+
+  // Sets bits 1:0 of every pattern from variant, so that four variants send v
+  // at both, either or neither of the first two steps of a frame.
+  task automatic set_two_step_patterns(int variant);
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int rate = 0; rate < 4; rate++) begin
+        int choice;
+        choice = (variant + rate + 2 * slot) % 4;
+        code[slot].punct[rate][1:0] = 2'(choice);
+        if (rate == 0) code[slot].punct[rate] = {3'b000, 1'(choice)};
+      end
+    end
+  endtask
+
+  task automatic run_directed(string name, directed_e kind, bit v_last, int pacing,
+                              int variant = 0);
     string only;
     int start;
+    int depth;
     scenario = name;
     scenario_errors = 0;
     if ($value$plusargs("ONLY=%s", only) && only != name) begin
       return;
     end
     start = cycle + 10;
+    depth = int'(CFG.llr_buf_depth);
     make_codes(60);
     set_patterns(v_last);
+    if (kind == DIR_TWO_STEPS) set_two_step_patterns(variant);
     frames.delete();
     case (kind)
+      DIR_STALE_LOST: begin
+        // Three lost descriptors ahead of A (two steps, fresh) and B (continuous,
+        // same chain). Three one-step frames with stale tags come between A and
+        // B. With variant 1 the number of lost descriptors and stale frames
+        // varies from group to group.
+        for (int group = 0; group < 24; group++) begin
+          int lost;
+          int stale;
+          lost  = (variant == 0) ? 3 : 1 + $urandom_range(4);
+          stale = (variant == 0) ? 3 : 1 + $urandom_range(4);
+          for (int i = 0; i < lost; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(6), (i == lost - 1) || ($urandom_range(1
+                      ) == 0), $urandom_range(1), FATE_LOST);
+          end
+          add_frame($urandom_range(3), 2, 1'b0, $urandom_range(1), FATE_NORMAL);
+          frames[$].pause = (pacing == PACE_LINE) ? 0 : 3 * depth;
+          add_frame($urandom_range(3), 1 + $urandom_range(9), $urandom_range(1), 0, FATE_NORMAL);
+          frames[$].stale_count = stale;
+          frames[$].stale_steps = 1;
+        end
+      end
+      DIR_HALF_FRAMES: begin
+        // With v sent at the last pattern index, a one-step frame above rate
+        // 1/2 is a single half.
+        for (int group = 0; group < 4; group++) begin
+          for (int i = 0; i < 8; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(3), $urandom_range(1), $urandom_range(1
+                      ), FATE_LOST);
+          end
+          frames[$-7].pause = 4 * depth;
+          for (int i = 0; i < 40; i++) begin
+            add_frame(($urandom_range(3) == 0) ? 0 : 1 + $urandom_range(2), 1, 1'b0, $urandom_range(
+                      1), FATE_NORMAL);
+          end
+        end
+      end
+      DIR_CAPACITY: begin
+        // A rate-1/2 frame sent at line rate behind k lost descriptors keeps
+        // k beats in the buffer, and the step in the slot before each beat
+        // frees the oldest one. Other rates and a frame start in half 1 come
+        // with k around the depth as well.
+        for (int lost = depth - 2; lost <= depth + 1; lost++) begin
+          for (int rate = 0; rate < 4; rate++) begin
+            for (int shift = 0; shift < 2; shift++) begin
+              int first;
+              first = frames.size();
+              if (shift == 1) add_frame(1, 1, 1'b0, $urandom_range(1), FATE_NORMAL);
+              for (int i = 0; i < lost; i++) begin
+                add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1),
+                          FATE_LOST);
+              end
+              add_frame(rate, 3 * depth + $urandom_range(depth), $urandom_range(1), $urandom_range(1
+                        ), FATE_NORMAL);
+              frames[first].pause = 4 * depth;
+            end
+          end
+        end
+      end
+      DIR_TWO_STEPS: begin
+        // Two-step frames of every rate back to back. About a third of them
+        // come right after lost descriptors, so a bind is followed by a lost
+        // take.
+        for (int i = 0; i < 160; i++) begin
+          if ($urandom_range(2) == 0) begin
+            for (int lost = $urandom_range(1); lost >= 0; lost--) begin
+              add_frame($urandom_range(3), 1 + $urandom_range(3), $urandom_range(1), $urandom_range(
+                        1), FATE_LOST);
+            end
+          end
+          add_frame(i % 4, 2, ($urandom_range(3) == 0), $urandom_range(1), FATE_NORMAL);
+        end
+      end
       DIR_LOST_RATE: begin
         for (int group = 0; group < 30; group++) begin
           int lost_rate;
@@ -1187,7 +1455,8 @@ module tb_pfc_rmrx;
           next_rate = (lost_rate + 1 + $urandom_range(2)) % 4;
           add_frame($urandom_range(3), 2 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
                     FATE_NORMAL);
-          add_frame(lost_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1), FATE_LOST);
+          add_frame(lost_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
+                    FATE_LOST);
           add_frame(next_rate, 1 + $urandom_range(10), $urandom_range(1), $urandom_range(1),
                     FATE_NORMAL);
         end
@@ -1206,12 +1475,10 @@ module tb_pfc_rmrx;
           int rate;
           rate = 1 + $urandom_range(2);
           add_frame(0, 2 + $urandom_range(6), 1'b0, $urandom_range(1), FATE_STEP_CUT);
-          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1),
-                    FATE_NORMAL);
+          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1), FATE_NORMAL);
           add_frame(rate, 2 + (rate + 1) * $urandom_range(3), 1'b0, $urandom_range(1),
                     FATE_LONG_ONE);
-          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1),
-                    FATE_NORMAL);
+          add_frame($urandom_range(3), 1 + $urandom_range(4), 1'b0, $urandom_range(1), FATE_NORMAL);
         end
       end
       DIR_SHORT_RATES: begin
@@ -1229,7 +1496,9 @@ module tb_pfc_rmrx;
             // A filler chain that leaves the next frame start in half 1
             length = 2;
             add_frame(1 + $urandom_range(2), length, 1'b1, $urandom_range(1), FATE_NORMAL);
-            while (((halves_before + frame_half_count(frames.size() - 1)) % 2) == 0) begin
+            while (((halves_before + frame_half_count(
+                frames.size() - 1
+            )) % 2) == 0) begin
               void'(frames.pop_back());
               tag_next--;
               length++;
@@ -1245,28 +1514,98 @@ module tb_pfc_rmrx;
       end
     endcase
     make_halves(0);
-    if (paced) make_paced_beats(start);
-    else make_beats(start, 10, 2, 3, 0);
+    case (pacing)
+      PACE_LINE: make_paced_beats(start);
+      PACE_PACKED: make_beats(start, 0, 0, 1, 0);
+      default: make_beats(start, 10, 2, 3, 0);
+    endcase
     run_model(start);
+    dump_stream();
     start_run();
     finish(name);
+
+    // Each directed stream must reach the case it was written for.
+    if (kind == DIR_CAPACITY && capacity_edges == 0) begin
+      error("no beat was kept by the release of the slot before it at a full buffer");
+    end
+    if (kind == DIR_TWO_STEPS) begin
+      for (int rate = 0; rate < 4; rate++) begin
+        if (pacing == PACE_PACKED && !(two_step_start[rate][0] && two_step_start[rate][1])) begin
+          error($sformatf("two-step frames of rate index %0d did not start in both halves", rate));
+        end
+        if (!two_step_after_lost[rate]) begin
+          error($sformatf("no two-step frame of rate index %0d bound after a lost take", rate));
+        end
+      end
+    end
+    if (kind == DIR_STALE_LOST || kind == DIR_HALF_FRAMES || kind == DIR_CAPACITY) begin
+      $display("%s: %0d lost takes, %0d beats kept at the capacity edge", name, exp_lost,
+               capacity_edges);
+    end
 
     // A packed stream has no gap and no wait, so the model must not expect
     // any. A lost descriptor can hold the next frame back by one slot, and
     // an excess half takes a cycle of its own.
-    if (paced && kind != DIR_LOST_RATE && kind != DIR_CONSUME_TWO) begin
+    if (pacing == PACE_LINE && (kind == DIR_SHORT_RATES || kind == DIR_HALF1_CHAINS ||
+                                kind == DIR_ONE_STEPS)) begin
       foreach (expected[i]) begin
         if (!expected[i].close && (expected[i].wait_cycles != 0 || expected[i].underrun)) begin
-          error($sformatf("model expects wait %0d, underrun %b for a packed step of tag %h",
-                          expected[i].wait_cycles, expected[i].underrun, expected[i].ctx.tag));
+          error($sformatf(
+                "model expects wait %0d, underrun %b for a packed step of tag %h",
+                expected[i].wait_cycles,
+                expected[i].underrun,
+                expected[i].ctx.tag
+                ));
           break;
         end
       end
       if (got_underrun != 0 || max_wait_seen != 0) begin
-        error($sformatf("packed stream: %0d underruns, wait up to %0d", got_underrun, max_wait_seen));
+        error($sformatf("packed stream: %0d underruns, wait up to %0d", got_underrun, max_wait_seen
+              ));
       end
     end
 
+    settle_known(name);
+    srst <= 1'b1;
+    repeat (3) @(posedge clk);
+    srst <= 1'b0;
+    frames.delete();
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Random frames with many lost descriptors, most of them followed by a
+  // burst of short frames with stale tags.
+  task automatic run_stale_bursts(string name, int pacing);
+    string only;
+    int start;
+    scenario = name;
+    scenario_errors = 0;
+    if ($value$plusargs("ONLY=%s", only) && only != name) begin
+      return;
+    end
+    start = cycle + 10;
+    make_codes(50);
+    make_frames(120, 10, 8, 1'b1);
+    foreach (frames[i]) begin
+      bit after_lost;
+      after_lost = (i > 0) && (frames[i-1].fate == FATE_LOST);
+      if ($urandom_range(99) < (after_lost ? 70 : 15)) begin
+        frames[i].stale_count = 1 + $urandom_range(4);
+        frames[i].stale_steps = 1 + $urandom_range(1);
+      end
+      if (i + 1 < frames.size() && $urandom_range(99) < 30) frames[i].fate = FATE_LOST;
+    end
+    make_halves(1);
+    case (pacing)
+      PACE_LINE: make_paced_beats(start);
+      PACE_PACKED: make_beats(start, 0, 0, 1, 0);
+      default: make_beats(start, 5, 3, 3, 0);
+    endcase
+    run_model(start);
+    dump_stream();
+    start_run();
+    finish(name);
+    settle_known(name);
     srst <= 1'b1;
     repeat (3) @(posedge clk);
     srst <= 1'b0;
@@ -1304,6 +1643,7 @@ module tb_pfc_rmrx;
     else srst <= 1'b0;
     quiet = 1'b0;
     finish(name);
+    settle_known(name);
     srst <= 1'b1;
     repeat (3) @(posedge clk);
     srst <= 1'b0;
@@ -1318,6 +1658,7 @@ module tb_pfc_rmrx;
       seed = 1;
     end
     void'($urandom(seed));
+    if (!$value$plusargs("KNOWN=%s", known_list)) known_list = "";
     errors = 0;
     tag_next = 16'hfff0;
     s_llr_tvalid = 1'b0;
@@ -1350,6 +1691,26 @@ module tb_pfc_rmrx;
     run_directed("one_steps_v_first", DIR_ONE_STEPS, 1'b0, 1'b1);
     run_directed("consume_two", DIR_CONSUME_TWO, 1'b0, 1'b1);
     run_directed("consume_two_jitter", DIR_CONSUME_TWO, 1'b0, 1'b0);
+
+    // Drop runs behind lost descriptors, the frame-start backlog, the
+    // capacity edge and two-step frames
+    run_directed("stale_lost_paced", DIR_STALE_LOST, 1'b0, PACE_LINE);
+    run_directed("stale_lost_packed", DIR_STALE_LOST, 1'b1, PACE_PACKED);
+    run_directed("stale_lost_varied", DIR_STALE_LOST, 1'b0, PACE_JITTER, 1);
+    run_directed("stale_lost_varied_paced", DIR_STALE_LOST, 1'b1, PACE_LINE, 1);
+    run_stale_bursts("stale_bursts_paced", PACE_LINE);
+    run_stale_bursts("stale_bursts_packed", PACE_PACKED);
+    run_stale_bursts("stale_bursts_jitter", PACE_JITTER);
+    run_directed("half_frames_packed", DIR_HALF_FRAMES, 1'b1, PACE_PACKED);
+    run_directed("half_frames_paced", DIR_HALF_FRAMES, 1'b1, PACE_LINE);
+    run_directed("capacity_paced", DIR_CAPACITY, 1'b1, PACE_LINE);
+    run_directed("capacity_packed", DIR_CAPACITY, 1'b0, PACE_PACKED);
+    for (int variant = 0; variant < 4; variant++) begin
+      run_directed($sformatf("two_steps_packed_%0d", variant), DIR_TWO_STEPS, 1'b0, PACE_PACKED,
+                   variant);
+      run_directed($sformatf("two_steps_paced_%0d", variant), DIR_TWO_STEPS, 1'b0, PACE_LINE,
+                   variant);
+    end
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
