@@ -716,7 +716,7 @@ it is written into the output FIFO::
 ===========  ======  ====================================================
 Constant     Value   Meaning
 ===========  ======  ====================================================
-D_RX         6       LLR beat n(k) - P to head entry, for a step with no wait
+D_RX         7       LLR beat n(k) - P to head entry, for a step with no wait
 L_HEAD       4       head entry to processor 0 input
 P_PROC       6       processor delay beyond m_max
 L_TAIL       4       last processor output to FIFO write
@@ -725,7 +725,7 @@ LAT_ENC      5       encoder latency
 ===========  ======  ====================================================
 
 At the defaults L = 4 + 12 x 134 + 4 = 1616 cycles, and the port-to-port
-figure LAT_DEC_PORT = D_RX + L + D_OUT is 1625 cycles. L and every marker's
+figure LAT_DEC_PORT = D_RX + L + D_OUT is 1626 cycles. L and every marker's
 delay are the same for every code, rate, SNR, active count and frame mix.
 
 The encoder latency is measured per coded beat: a beat whose last half

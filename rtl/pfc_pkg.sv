@@ -151,7 +151,7 @@ package pfc_pkg;
   } pfc_events_t;
 
   // TIMING CONSTANTS OF THE SPECIFICATION
-  localparam int unsigned D_RX = 6;  // LLR beat to head entry, packing allowance included
+  localparam int unsigned D_RX = 7;  // LLR beat to head entry, packing allowance included
   localparam int unsigned L_HEAD = 4;  // head entry to processor 0
   localparam int unsigned P_PROC = 6;  // processor delay beyond m_max
   localparam int unsigned L_TAIL = 4;  // last processor to FIFO write

@@ -70,6 +70,10 @@ module pfc_rmrx #(
   // a frame being dropped at the same time.
   localparam int unsigned WINDOW = 16;  // halves
   localparam int unsigned WIN_W = $clog2(WINDOW + 1);
+  // The half store holds the 16 beats of the buffer, the halves that wait
+  // in the window beyond them and the halves of the steps being read.
+  localparam int unsigned HALVES = 64;
+  localparam int unsigned INDEX_W = $clog2(HALVES);
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
@@ -81,20 +85,19 @@ module pfc_rmrx #(
   localparam int unsigned RECORD_W = pfc_pkg::clog2_min1(CFG.cmpl_depth);
 
   typedef struct packed {
-    logic [HALF_W-1:0] llr;
-    logic              sof;
-    logic              eof;
-    logic              mrk;
-    logic [TAG_W-1:0]  tag;
-    logic [TIME_W-1:0] arrival;
-    logic              cut;
-    logic              beat_first;   // half 0 of its beat
-    logic              beat_last;    // the beat has no later half
-    logic              entered;      // came through the bypass in the last cycle
-    logic              match;        // tag equals the head of the previous cycle
-    logic              behind;       // the head of the previous cycle was lost
-    logic              match_next;   // the same for the entry behind that head
-    logic              behind_next;
+    logic [INDEX_W-1:0] index;        // in the half store
+    logic               sof;
+    logic               eof;
+    logic [TAG_W-1:0]   tag;
+    logic [TIME_W-1:0]  arrival;
+    logic               cut;
+    logic               beat_first;   // half 0 of its beat
+    logic               beat_last;    // the beat has no later half
+    logic               entered;      // came through the bypass in the last cycle
+    logic               match;        // tag equals the head of the previous cycle
+    logic               behind;       // the head of the previous cycle was lost
+    logic               match_next;   // the same for the entry behind that head
+    logic               behind_next;
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -107,13 +110,11 @@ module pfc_rmrx #(
     logic                      last_data;
     logic                      tail;
     logic                      need_v;
-    logic                      marker;
     logic                      fresh;
     logic                      first;
     logic                      erase;
     logic [M_W-1:0]            since;
-    logic [HALF_W-1:0]         llr_u;
-    logic [HALF_W-1:0]         llr_v;
+    logic [INDEX_W-1:0]        index;          // of the u half, v follows it
     logic [TAG_W-1:0]          tag;
     logic [RECORD_W-1:0]       record;
     logic                      slot;
@@ -146,12 +147,18 @@ module pfc_rmrx #(
   logic [1:0] arrive_plain;
   logic arrive_start;
   logic stored;
+  logic store_write;
+  logic store_partial;
+  logic [INDEX_W-1:0] store_index;
+  logic [2*HALF_W-1:0] store_llr;
+  logic [1:0] store_mrk;
 
   pfc_rmrx_buf #(
       .CFG(CFG),
       .half_t(half_t),
       .WINDOW(WINDOW),
-      .TIME_W(TIME_W)
+      .TIME_W(TIME_W),
+      .HALVES(HALVES)
   ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -164,6 +171,11 @@ module pfc_rmrx #(
       .window_count_q(window_count_q),
       .consume       (consume),
       .drop_beat     (drop_beat),
+      .store_write   (store_write),
+      .store_partial (store_partial),
+      .store_index   (store_index),
+      .store_llr     (store_llr),
+      .store_mrk     (store_mrk),
       .arrive_plain  (arrive_plain),
       .arrive_start  (arrive_start),
       .stored        (stored),
@@ -342,10 +354,37 @@ module pfc_rmrx #(
       .nodesc_pulse  (nodesc_pulse)
   );
 
+  // HALF STORE
+  logic store_read;
+  logic store_read_v;
+  logic [INDEX_W-1:0] store_read_index;
+  logic [HALF_W-1:0] store_llr_u;
+  logic [HALF_W-1:0] store_llr_v;
+  logic store_marker;
+
+  pfc_rmrx_store #(
+      .CFG   (CFG),
+      .HALVES(HALVES)
+  ) u_store (
+      .clk          (clk),
+      .write        (store_write),
+      .write_partial(store_partial),
+      .write_index  (store_index),
+      .write_llr    (store_llr),
+      .write_mrk    (store_mrk),
+      .read         (store_read),
+      .read_v       (store_read_v),
+      .read_index   (store_read_index),
+      .llr_u        (store_llr_u),
+      .llr_v        (store_llr_v),
+      .mrk          (store_marker)
+  );
+
   pfc_rmrx_issue #(
       .CFG(CFG),
       .issue_t(issue_t),
-      .TIME_W(TIME_W)
+      .TIME_W(TIME_W),
+      .INDEX_W(INDEX_W)
   ) u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -361,6 +400,12 @@ module pfc_rmrx #(
       .in_issue         (issue),
       .drop_beat        (drop_beat),
       .nodesc_pulse     (1'b0),
+      .store_read       (store_read),
+      .store_read_v     (store_read_v),
+      .store_read_index (store_read_index),
+      .store_llr_u      (store_llr_u),
+      .store_llr_v      (store_llr_v),
+      .store_marker     (store_marker),
       .out_valid        (out_valid),
       .out_step         (out_step),
       .out_close        (out_close),
@@ -402,6 +447,11 @@ module pfc_rmrx #(
   a_close_first_step :
   assert property (@(posedge clk) disable iff (!rst_n) out_close && out_valid |-> out_step.ctx.first)
   else $error("pfc_rmrx: close carried on a step that does not start a frame");
+
+  a_step_halves :
+  assert property (@(posedge clk) disable iff (!rst_n) make_step && need_v |->
+      g1.index == g0.index + 1'b1)
+  else $error("pfc_rmrx: u and v of a step are not successive halves");
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

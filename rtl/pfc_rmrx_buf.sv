@@ -3,7 +3,8 @@ module pfc_rmrx_buf #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type half_t = logic,
     parameter int unsigned WINDOW = 12,  // halves
-    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
+    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1,
+    parameter int unsigned HALVES = 64  // half store
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -31,6 +32,13 @@ module pfc_rmrx_buf #(
 
     output logic drop_beat,
 
+    // Half store write, before the drop decision
+    output logic                                  store_write,
+    output logic                                  store_partial,
+    output logic [            $clog2(HALVES)-1:0] store_index,
+    output logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr,
+    output logic [                           1:0] store_mrk,
+
     // Beats not yet in the window
     output logic [1:0] arrive_plain,  // in the arrival stages, kept or with no descriptor
     output logic       arrive_start,  // one there holds a frame start that may meet the head
@@ -48,6 +56,7 @@ module pfc_rmrx_buf #(
   localparam int unsigned RAM_LEVEL_W = $clog2(RAM_DEPTH + 1);
   localparam int unsigned COUNT_W = $clog2(RAM_DEPTH + WINDOW + 4) + 1;
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
+  localparam int unsigned INDEX_W = $clog2(HALVES);
 
   // The comparisons are registered with the halves, so the decision acts on
   // the head of the previous cycle and the head never reaches a counter.
@@ -77,9 +86,10 @@ module pfc_rmrx_buf #(
   } pk_user_t;
 
   typedef struct packed {
-    pk_user_t          user;
-    logic [TIME_W-1:0] arrival;
-    logic              cut;      // a later beat of the stream was dropped
+    pk_user_t           user;
+    logic [TIME_W-1:0]  arrival;
+    logic [INDEX_W-1:0] index;    // of half 0 in the half store
+    logic               cut;      // a later beat of the stream was dropped
   } beat_ctrl_t;
 
   typedef struct packed {
@@ -106,7 +116,7 @@ module pfc_rmrx_buf #(
   always_ff @(posedge clk) begin
     arrive_q[0] <= '{
         data: s_llr_tdata,
-        ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, cut: 1'b0}
+        ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, index: '0, cut: 1'b0}
     };
     arrive_q[1] <= arrive_q[0];
   end
@@ -120,7 +130,9 @@ module pfc_rmrx_buf #(
   logic                         buf_write;
   logic                         ram_write;
   logic                         buf_read;
-  beat_t                        buf_rdata;
+  beat_ctrl_t                   buf_rdata;
+  beat_ctrl_t                   write_ctrl;
+  logic       [    INDEX_W-1:0] half_wr_q;
   beat_ctrl_t                   read_ctrl;
   logic                         read_pending_q;
   logic                         bypass;
@@ -301,34 +313,58 @@ module pfc_rmrx_buf #(
     end
   end
 
+  // HALF STORE WRITE
+  // The LLRs go to the half store at the next free index whether or not the
+  // beat is dropped, and only the index waits for the drop decision. A
+  // dropped beat lands on halves that the next beat overwrites.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_wr_q <= '0;
+    end else if (srst) begin
+      half_wr_q <= '0;
+    end else if (accept) begin
+      half_wr_q <= half_wr_q + (arrive_q[1].ctrl.user.partial ? INDEX_W'(1) : INDEX_W'(2));
+    end
+  end
+
+  assign store_write = decide;
+  assign store_partial = arrive_q[1].ctrl.user.partial;
+  assign store_index = half_wr_q;
+  assign store_llr = arrive_q[1].data;
+  assign store_mrk = arrive_q[1].ctrl.user.mrk;
+
+  always_comb begin
+    write_ctrl = arrive_q[1].ctrl;
+    write_ctrl.index = half_wr_q;
+  end
+
   // The word is taken only in the cycle after its read.
   pfc_ram_1r1w #(
       .DEPTH    (RAM_DEPTH),
-      .WIDTH    ($bits(beat_t)),
+      .WIDTH    ($bits(beat_ctrl_t)),
       .READ_HOLD(1'b0)
   ) u_buffer (
       .clk  (clk),
       .we   (ram_write),
       .waddr(buf_wr_q),
-      .wdata(arrive_q[1]),
+      .wdata(write_ctrl),
       .re   (buf_read),
       .raddr(buf_rd_q),
       .rdata(buf_rdata)
   );
 
   always_comb begin
-    read_ctrl = buf_rdata.ctrl;
+    read_ctrl = buf_rdata;
     read_ctrl.cut = read_cut_q;
   end
 
   // UNPACK WINDOW
-  function automatic half_t make_half(input logic [2*HALF_W-1:0] data, input beat_ctrl_t ctrl,
-                                      input logic cut, input logic second, input logic entered);
+  function automatic half_t make_half(input beat_ctrl_t ctrl, input logic cut, input logic second,
+                                      input logic entered);
     half_t half;
-    half.llr = second ? data[2*HALF_W-1:HALF_W] : data[HALF_W-1:0];
+    half.index = ctrl.index + INDEX_W'(second);
     half.sof = ctrl.user.sof[second];
     half.eof = ctrl.user.eof[second];
-    half.mrk = ctrl.user.mrk[second];
     half.tag = second ? ctrl.user.tag1 : ctrl.user.tag0;
     half.arrival = ctrl.arrival;
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
@@ -340,8 +376,8 @@ module pfc_rmrx_buf #(
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(buf_rdata.data, read_ctrl, cut_pending, k[0], 1'b0);
-      bypass_half[k] = make_half(arrive_q[1].data, arrive_q[1].ctrl, 1'b0, k[0], 1'b1);
+      read_half[k]   = make_half(read_ctrl, cut_pending, k[0], 1'b0);
+      bypass_half[k] = make_half(write_ctrl, 1'b0, k[0], 1'b1);
     end
     read_count = !read_pending_q ? 2'd0 : read_ctrl.user.partial ? 2'd1 : 2'd2;
     bypass_count = !bypass ? 2'd0 : arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;

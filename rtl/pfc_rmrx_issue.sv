@@ -3,7 +3,8 @@ module pfc_rmrx_issue #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter type issue_t = logic,
     parameter type llr_step_t = pfc_pkg::pfc_types#(CFG)::llr_step_t,
-    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
+    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1,
+    parameter int unsigned INDEX_W = 6
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -24,6 +25,14 @@ module pfc_rmrx_issue #(
     input issue_t in_issue,
     input logic drop_beat,
     input logic nodesc_pulse,
+
+    // Half store read, data one cycle later
+    output logic                                store_read,
+    output logic                                store_read_v,
+    output logic [                 INDEX_W-1:0] store_read_index,
+    input  logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_u,
+    input  logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_v,
+    input  logic                                store_marker,
 
     // Steps toward pfc_dec_core and pfc_time
     output logic      out_valid,
@@ -106,7 +115,34 @@ module pfc_rmrx_issue #(
     b_wait <= step_wait;
   end
 
-  // STAGE C: WAIT AND GAPS
+  // STAGE C: HALF STORE READ
+  assign store_read = b_valid;
+  assign store_read_v = b.need_v;
+  assign store_read_index = b.index;
+
+  logic                c_valid;
+  logic                c_close;
+  // verilator lint_off UNUSEDSIGNAL
+  issue_t              c;  // the index was read a stage earlier
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [TIME_W-1:0] c_wait_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+      c_close <= 1'b0;
+    end else begin
+      c_valid <= b_valid && !srst;
+      c_close <= b_close && !srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c <= b;
+    c_wait_count <= b_wait;
+  end
+
+  // WAIT AND GAPS
   // A gap counts only inside a run of steps, so never before a step whose
   // count restarts at a fresh start or after missing steps.
   logic              c_last;
@@ -116,11 +152,11 @@ module pfc_rmrx_issue #(
   logic [WAIT_W-1:0] c_wait;
 
   always_comb begin
-    c_last = b.last;
-    c_short = b.short_frame;
-    c_long = b.long_frame;
-    c_wait = b_wait[TIME_W-1] ? '1 : WAIT_W'(b_wait);
-    c_underrun = b_valid && (b.since != '0) && !out_valid;
+    c_last = c.last;
+    c_short = c.short_frame;
+    c_long = c.long_frame;
+    c_wait = c_wait_count[TIME_W-1] ? '1 : WAIT_W'(c_wait_count);
+    c_underrun = c_valid && (c.since != '0) && !out_valid;
   end
 
   // SHORT FRAME COUNT
@@ -129,8 +165,8 @@ module pfc_rmrx_issue #(
   logic short_own;
   logic short_carried;
 
-  assign short_own = (b_valid || b_close) && c_short;
-  assign short_carried = b_valid && b_close;
+  assign short_own = (c_valid || c_close) && c_short;
+  assign short_carried = c_valid && c_close;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,12 +180,12 @@ module pfc_rmrx_issue #(
       out_underrun <= 1'b0;
       events <= '0;
     end else begin
-      out_valid <= b_valid && !srst;
-      out_close <= b_close && !srst;
-      out_close_overrun <= b_close && b.close_overrun && !srst;
-      out_short <= (b_valid || b_close) && c_short && !srst;
-      out_long <= b_valid && c_long && !srst;
-      out_overrun <= (b_valid ? (c_short && b.cut) : (b_close && b.close_overrun)) && !srst;
+      out_valid <= c_valid && !srst;
+      out_close <= c_close && !srst;
+      out_close_overrun <= c_close && c.close_overrun && !srst;
+      out_short <= (c_valid || c_close) && c_short && !srst;
+      out_long <= c_valid && c_long && !srst;
+      out_overrun <= (c_valid ? (c_short && c.cut) : (c_close && c.close_overrun)) && !srst;
       out_underrun <= c_underrun && !srst;
       events <= '0;
       events.pulse[pfc_pkg::CNT_OVERRUN] <= drop_beat;
@@ -157,39 +193,39 @@ module pfc_rmrx_issue #(
       events.pulse[pfc_pkg::CNT_UNDERRUN] <= c_underrun && !srst;
       events.pulse[pfc_pkg::CNT_DEC_SHORT] <= (short_own || short_carried) && !srst;
       events.dec_short_two <= short_own && short_carried && !srst;
-      events.pulse[pfc_pkg::CNT_DEC_LONG] <= b_valid && c_long && !srst;
+      events.pulse[pfc_pkg::CNT_DEC_LONG] <= c_valid && c_long && !srst;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_step.marker <= b.marker;
+    out_step.marker <= store_marker;
     out_step.wait_cycles <= c_wait;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [LLR_W-1:0] u_llr;
       logic [LLR_W-1:0] v_llr;
-      u_llr = b.llr_u[lane*LLR_W+:LLR_W];
-      v_llr = b.need_v ? b.llr_v[lane*LLR_W+:LLR_W] : '0;
+      u_llr = store_llr_u[lane*LLR_W+:LLR_W];
+      v_llr = c.need_v ? store_llr_v[lane*LLR_W+:LLR_W] : '0;
       out_step.llr_u[lane] <= (u_llr == LLR_MIN) ? LLR_MIN_SAT : u_llr;
       out_step.llr_v[lane] <= (v_llr == LLR_MIN) ? LLR_MIN_SAT : v_llr;
     end
     out_step.ctx <= '0;
-    out_step.ctx.tag <= b.tag;
-    out_step.ctx.record <= b.record;
-    out_step.ctx.slot <= b.slot;
-    out_step.ctx.rate <= b.rate;
-    out_step.ctx.punct_index <= b.punct;
-    out_step.ctx.phase <= b.phase;
-    out_step.ctx.period <= b.period;
-    out_step.ctx.since <= b.since;
-    out_step.ctx.active <= b.active;
-    out_step.ctx.offset <= b.offset;
-    out_step.ctx.erase <= b.erase;
-    out_step.ctx.fresh <= b.fresh;
-    out_step.ctx.first <= b.first;
-    out_step.ctx.last_data <= b.last_data;
+    out_step.ctx.tag <= c.tag;
+    out_step.ctx.record <= c.record;
+    out_step.ctx.slot <= c.slot;
+    out_step.ctx.rate <= c.rate;
+    out_step.ctx.punct_index <= c.punct;
+    out_step.ctx.phase <= c.phase;
+    out_step.ctx.period <= c.period;
+    out_step.ctx.since <= c.since;
+    out_step.ctx.active <= c.active;
+    out_step.ctx.offset <= c.offset;
+    out_step.ctx.erase <= c.erase;
+    out_step.ctx.fresh <= c.fresh;
+    out_step.ctx.first <= c.first;
+    out_step.ctx.last_data <= c.last_data;
     out_step.ctx.last <= c_last;
-    out_step.ctx.tail <= b.tail;
-    out_step.ctx.term <= b.term;
+    out_step.ctx.tail <= c.tail;
+    out_step.ctx.term <= c.term;
   end
 
   // ASSERTIONS
@@ -203,10 +239,10 @@ module pfc_rmrx_issue #(
       events.pulse[pfc_pkg::CNT_DEC_SHORT])
   else $error("pfc_rmrx: second short count without the first");
 
-  // The stages from the slot to the output register are fixed at five.
+  // The stages from the slot to the output register are fixed at six.
   initial begin
-    assert (PIPE_DELAY == 5)
-    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 5 stages after the allowance", PIPE_DELAY);
+    assert (PIPE_DELAY == 6)
+    else $fatal(1, "pfc_rmrx: D_RX %0d, the pipeline has 6 stages after the allowance", PIPE_DELAY);
   end
 
 endmodule

@@ -494,13 +494,11 @@ module pfc_rmrx_step #(
     issue.last_data = step_is_data && (f_data_left == LEN_W'(1));
     issue.tail = !step_is_data;
     issue.need_v = need_v;
-    issue.marker = g0.mrk;
     issue.fresh = f_fresh && f_first;
     issue.first = f_first;
     issue.erase = step_erase && (step_since != SINCE_MAX);
     issue.since = step_since;
-    issue.llr_u = g0.llr;
-    issue.llr_v = g1.llr;
+    issue.index = g0.index;
     issue.tag = (bound || (close_prev && !make_step)) ? frame_tag_q : dec_head.tag;
     issue.record = (bound || (close_prev && !make_step)) ? frame_record_q : dec_head_record;
     issue.slot = f_slot;

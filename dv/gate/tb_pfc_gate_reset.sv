@@ -21,7 +21,7 @@ module tb_pfc_gate_reset;
 
   // EXPECTED REGISTER VALUES
   // Latency constants of the specification, not of the RTL package.
-  localparam int unsigned D_RX = 6;
+  localparam int unsigned D_RX = 7;
   localparam int unsigned L_HEAD = 4;
   localparam int unsigned P_PROC = 6;
   localparam int unsigned L_TAIL = 4;

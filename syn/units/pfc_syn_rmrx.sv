@@ -1,6 +1,10 @@
-// Synthesis top for the LLR input at the layout configuration.
+// Synthesis top for the LLR input at the layout or the default configuration.
 module pfc_syn_rmrx #(
+`ifdef PFC_ASAP7_LAYOUT
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_PNR,
+`else
+    parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
+`endif
     parameter type desc_t = pfc_pkg::pfc_types#(CFG)::desc_t,
     parameter type llr_step_t = pfc_pkg::pfc_types#(CFG)::llr_step_t,
     parameter type tbl_row_t = pfc_pkg::pfc_types#(CFG)::tbl_row_t,

@@ -4,5 +4,6 @@ rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_bind.sv
 rtl/pfc_rmrx_chain.sv
 rtl/pfc_rmrx_step.sv
+rtl/pfc_rmrx_store.sv
 rtl/pfc_rmrx_issue.sv
 rtl/pfc_rmrx.sv
