@@ -99,8 +99,12 @@ pfc_rmrx to pfc_dec_core and pfc_time
   depunctures and saturates, and registers the step for its slot.
 
   The decision and the window shift still close one loop per cycle, but
-  the window now carries only control bits and an index per half. We keep
-  the loop short by working out on the registered window everything that
+  the window now carries only control bits and an index per half, and the
+  decision reads no code table. The need-v bits of the bound frame's
+  present and next step, of the first three steps of the head and of the
+  entry behind it, and the period lengths, are registered a cycle ahead. A
+  bind loads the bound frame's pair from the head's bits, and after a take
+  the entry's bits serve the new head. We keep the loop short by working out on the registered window everything that
   the consume count only selects: the frame starts that can end a drop run
   from each of the four possible start halves (one-hot, so a drop run is a
   lookup), the beats that each consume count would finish and whether the

@@ -36,7 +36,7 @@ module pfc_rmrx #(
     // Entry behind the head, which a take in this cycle makes the next head
     input logic dec_next_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input desc_t dec_next,  // tag and slot
+    input desc_t dec_next,  // tag, slot and rate
     // verilator lint_on UNUSEDSIGNAL
     input logic dec_next_fresh,
     input logic [pfc_pkg::pfc_types#(CFG)::PHASE_W-1:0] dec_next_len_mod,
@@ -239,6 +239,7 @@ module pfc_rmrx #(
       .window         (window),
       .window_count_q (window_count_q),
       .dec_head       (dec_head),
+      .dec_next       (dec_next),
       .code           (code),
       .dec_head_record(dec_head_record),
       .dec_head_fresh (dec_head_fresh),

@@ -333,11 +333,17 @@ module pfc_rmrx_bind #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < WINDOW; i++) begin
-      count_sof_q[i]   <= window[i].sof;
-      count_cut_q[i]   <= window[i].cut;
-      count_first_q[i] <= window[i].beat_first;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_sof_q   <= '0;
+      count_cut_q   <= '0;
+      count_first_q <= '0;
+    end else begin
+      for (int i = 0; i < WINDOW; i++) begin
+        count_sof_q[i]   <= window[i].sof;
+        count_cut_q[i]   <= window[i].cut;
+        count_first_q[i] <= window[i].beat_first;
+      end
     end
   end
 

@@ -454,8 +454,16 @@ module pfc_rmrx_buf #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    window_q <= window_next;
+  // The records are reset, so that a netlist started from X never decides
+  // on unknown bits beyond the count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        window_q[slot] <= '0;
+      end
+    end else begin
+      window_q <= window_next;
+    end
   end
 
 

@@ -19,6 +19,7 @@ module pfc_rmrx_step #(
     // Descriptor head and code parameters
     // verilator lint_off UNUSEDSIGNAL
     input desc_t dec_head,
+    input desc_t dec_next,  // slot and rate
     input tbl_code_t [1:0] code,  // T and the puncture patterns
     // verilator lint_on UNUSEDSIGNAL
     input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] dec_head_record,
@@ -200,6 +201,74 @@ module pfc_rmrx_step #(
   logic [M_W-1:0] step_since;
   logic step_erase;
 
+  // NEED-V AHEAD
+  // The puncture bits of the bound frame's present and next step, and of
+  // the first three steps of the head and of the entry behind it, are
+  // registered, so that no table read lies on the consume path. A take
+  // makes the entry behind the head the new head, whose bits then come from
+  // the entry's register.
+  function automatic logic [1:0] punct_after(input logic [1:0] punct,
+                                             input pfc_pkg::pfc_rate_e rate);
+    return (punct == 2'(rate)) ? 2'd0 : punct + 2'd1;
+  endfunction
+
+  function automatic logic [2:0] first_need_v(input logic slot, input pfc_pkg::pfc_rate_e rate,
+                                              input tbl_code_t [1:0] codes);
+    logic [2:0] result;
+    logic [1:0] punct;
+    punct = '0;
+    for (int k = 0; k < 3; k++) begin
+      result[k] = codes[slot].punct[rate][punct];
+      punct = punct_after(punct, rate);
+    end
+    return result;
+  endfunction
+
+  logic [1:0] bound_need_v_q;  // present and next step of the bound frame
+  logic [2:0] head_need_v_q;
+  logic [2:0] next_need_v_q;
+  logic took_q;
+  logic [2:0] head_need_v;
+  logic [1:0] punct_later;  // the step after the next one
+  logic bound_later_need_v;
+  logic [T_W-1:0] bound_period_len_q;
+  logic [T_W-1:0] head_period_len_q;
+  logic [T_W-1:0] next_period_len_q;
+  logic [T_W-1:0] head_period_len;
+
+  assign head_need_v = took_q ? next_need_v_q : head_need_v_q;
+  assign head_period_len = took_q ? next_period_len_q : head_period_len_q;
+  assign punct_later = punct_after(punct_after(punct_q, frame_rate_q), frame_rate_q);
+  assign bound_later_need_v = code[frame_slot_q].punct[frame_rate_q][punct_later];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_need_v_q <= '0;
+      next_need_v_q <= '0;
+      took_q <= 1'b1;
+      bound_need_v_q <= '0;
+      bound_period_len_q <= '0;
+      head_period_len_q <= '0;
+      next_period_len_q <= '0;
+    end else begin
+      head_need_v_q <= first_need_v(dec_head.slot, dec_head.rate, code);
+      next_need_v_q <= first_need_v(dec_next.slot, dec_next.rate, code);
+      head_period_len_q <= code[dec_head.slot].t;
+      next_period_len_q <= code[dec_next.slot].t;
+      took_q <= take || srst;
+      if (bind_now) begin
+        bound_period_len_q <= head_period_len;
+      end
+      if (make_step && !bound) begin
+        bound_need_v_q <= head_need_v[2:1];
+      end else if (make_step) begin
+        bound_need_v_q <= {bound_later_need_v, bound_need_v_q[1]};
+      end else if (bind_now) begin
+        bound_need_v_q <= head_need_v[1:0];
+      end
+    end
+  end
+
   // Frame state seen by the decision
   // A frame that has all its steps counts as ended, and a lone half that
   // ends a beat before a frame start in the same beat is dropped in the same
@@ -207,7 +276,7 @@ module pfc_rmrx_step #(
   // start is closed on the new frame's first step.
   assign frame_full = (state_q == ST_BOUND) && (data_left_q == '0) && (tail_count_q == tail_now);
   assign running = (state_q == ST_BOUND) && !frame_full;
-  assign run_need_v = code[frame_slot_q].punct[frame_rate_q][punct_q];
+  assign run_need_v = bound_need_v_q[0];
   assign end_at_sof = running && h0_valid && h0.sof;
   assign end_at_u = running && h0_valid && !h0.sof && run_need_v && h1_valid && h1.sof;
   // The half after an ended u can be the dropped rest of a beat that
@@ -282,7 +351,7 @@ module pfc_rmrx_step #(
       f_first = frame_first_q;
       f_fresh = frame_fresh_q;
     end
-    f_period_len = code[f_slot].t;
+    f_period_len = bound ? bound_period_len_q : head_period_len;
 
     if (g0_valid) begin
       if (bound) begin
@@ -302,7 +371,7 @@ module pfc_rmrx_step #(
     end
 
     // Step assembly
-    need_v = code[f_slot].punct[f_rate][f_punct];
+    need_v = bound ? bound_need_v_q[0] : head_need_v[0];
     if (try_step) begin
       if (need_v && (g0.eof || g0.cut || (g1_valid && g1.sof))) begin
         // The u half has no v, so the frame ends at its previous step.
@@ -365,7 +434,7 @@ module pfc_rmrx_step #(
   assign next_eof = need_v ? g2.eof : g1.eof;
   assign next_cut = need_v ? g2.cut : g1.cut;
   assign next_valid = need_v ? g2_valid : g1_valid;
-  assign next_need_v = code[f_slot].punct[f_rate][(f_punct==2'(f_rate))?2'd0 : f_punct+2'd1];
+  assign next_need_v = bound ? bound_need_v_q[1] : head_need_v[1];
   assign after_sof = need_v ? (g3_valid && g3.sof) : (g2_valid && g2.sof);
   assign step_reveal = next_valid && !step_end_half &&
       (next_sof || ((next_eof || next_cut || after_sof) && next_need_v));
@@ -456,7 +525,7 @@ module pfc_rmrx_step #(
       if (make_step) begin
         frame_first_q <= 1'b0;
         frame_fresh_q <= 1'b0;
-        punct_q <= (f_punct == 2'(f_rate)) ? 2'd0 : f_punct + 2'd1;
+        punct_q <= punct_after(f_punct, f_rate);
         phase_q <= (T_W'(f_phase) + 1'b1 == f_period_len) ? '0 : f_phase + 1'b1;
         period_q <= (T_W'(f_phase) + 1'b1 == f_period_len) ? f_period + 1'b1 : f_period;
         since_q <= (step_since == SINCE_MAX) ? step_since : step_since + 1'b1;
@@ -512,6 +581,25 @@ module pfc_rmrx_step #(
   end
 
   // ASSERTIONS
+  logic [1:0] table_bound_need_v;
+  logic [2:0] table_head_need_v;
+
+  assign table_bound_need_v[0] = code[frame_slot_q].punct[frame_rate_q][punct_q];
+  assign table_bound_need_v[1] = code[frame_slot_q].punct[frame_rate_q][punct_after(
+      punct_q, frame_rate_q
+  )];
+  assign table_head_need_v = first_need_v(dec_head.slot, dec_head.rate, code);
+
+  a_need_v_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
+      bound_need_v_q == table_bound_need_v)
+  else $error("pfc_rmrx_step: registered need-v bits differ from the table");
+
+  a_head_need_v :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_now |->
+      head_need_v == table_head_need_v)
+  else $error("pfc_rmrx_step: registered need-v bits of the head differ from the table");
+
   a_step_bound :
   assert property (@(posedge clk) disable iff (!rst_n) make_step |-> bound || bind_now)
   else $error("pfc_rmrx_step: step of no frame");
