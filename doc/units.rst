@@ -83,39 +83,56 @@ pfc_rmrx to pfc_dec_core and pfc_time
   information (context, marker, wait and the frame flags) by the core's
   latency, so that it meets the decisions at pfc_dout. Inside pfc_rmrx,
   every accepted half gets a running half index, and pfc_rmrx_store keeps
-  its LLRs and marker at that index in two pfc_ram_1r1w banks (even and odd
-  indices, 32 halves each). A beat is one write to each bank and a step's
-  u and v one read from each, so the LLRs are written once and never move.
-  pfc_rmrx_buf keeps each beat's TUSER bits, arrival cycle and half index
-  in one pfc_ram_1r1w word (cut flags stay in flops, because a drop sets
-  them after the write) and splits beats into a window of half records,
-  each with registered comparisons of its tag with the descriptor head and
-  the entry behind it. pfc_rmrx_bind holds the comparison age, the drop
-  runs and the NO_DESC count, and pfc_rmrx_chain the chain position and
-  tail length of the head. The decision stage (pfc_rmrx_step) binds frames
-  on those comparisons, at most one take per slot, and emits each step
-  with the half index of its u half and the bound descriptor's rate and
-  slot. pfc_rmrx_issue reads the store at that index in the next stage,
-  depunctures and saturates, and registers the step for its slot.
+  its LLRs, marker and arrival cycle at that index in two pfc_ram_1r1w
+  banks (even and odd indices, 32 halves each). A beat is one write to each
+  bank and a step's u and v one read from each, so the LLRs are written
+  once and never move. pfc_rmrx_buf keeps each beat's TUSER bits and half
+  index in one pfc_ram_1r1w word (cut flags stay in flops, because a drop
+  sets them after the write) and splits beats into a window of half
+  records, each with registered comparisons of its tag with the descriptor
+  head and the entry behind it. pfc_rmrx_bind holds the comparison age,
+  the drop runs and the NO_DESC count, and pfc_rmrx_chain the chain
+  position and tail length of the head. The decision stage
+  (pfc_rmrx_step) binds frames on those comparisons, at most one take per
+  slot, and emits each step with the half index of its u half and the
+  bound descriptor's rate and slot. pfc_rmrx_issue reads the store at that
+  index in the next stage, works out the wait from the arrival cycle read
+  with the LLRs, depunctures and saturates, and registers the step for its
+  slot. The slot rule therefore runs two cycles after the decision, on the
+  decision's steps and soft reset delayed alike.
 
   The decision and the window shift still close one loop per cycle, but
-  the window now carries only control bits and an index per half, and the
-  decision reads no code table. The need-v bits of the bound frame's
-  present and next step, of the first three steps of the head and of the
-  entry behind it, and the period lengths, are registered a cycle ahead. A
-  bind loads the bound frame's pair from the head's bits, and after a take
-  the entry's bits serve the new head. We keep the loop short by working out on the registered window everything that
-  the consume count only selects: the frame starts that can end a drop run
-  from each of the four possible start halves (one-hot, so a drop run is a
-  lookup), the beats that each consume count would finish and whether the
-  buffer would then still be full, and the NO_DESC count of every half as
-  if it were dropped. The NO_DESC count itself is taken one cycle later
-  from a registered copy of the window flags and the dropped ranges,
-  because the ranges settle late in the cycle. A half that came through
-  the bypass in the last cycle carries a flag, which replaces the slot-age
-  compare of a run start. The window is shifted by a five-stage
-  logarithmic shifter, with the appended halves placed on the registered
-  count.
+  the window carries only control bits and an index per half, and the
+  decision reads no code table and no counter compare. The following are
+  registered a cycle ahead:
+
+  - the need-v bits of the bound frame's present and next step, and of the
+    first three steps of the head and of the entry behind it (a bind loads
+    the bound frame's pair from the head's bits, and after a take the
+    entry's bits serve the new head)
+  - the period lengths of the bound frame, the head and the entry behind it
+  - flags beside the step and tail counters (data left is 0 or 1, tail
+    length is 0 or 1, tail count is one short of the tail length or equal
+    to it), and the head's length flags, from which the last data step
+    and the last tail step are known
+
+  The record of a close that no step carries still takes its last-step
+  flag from the counters, because it is not on the loop. The tail length
+  of a head that binds is read from the table row of pfc_rmrx_chain, so a
+  zero test of that row remains on the loop.
+
+  We keep the loop short by working out on the registered window
+  everything that the consume count only selects: the frame starts that
+  can end a drop run from each of the four possible start halves (one-hot,
+  so a drop run is a lookup), the beats that each consume count would
+  finish and whether the buffer would then still be full, and the NO_DESC
+  count of every half as if it were dropped. The NO_DESC count itself is
+  taken one cycle later from a registered copy of the window flags and the
+  dropped ranges, because the ranges settle late in the cycle. A half that
+  came through the bypass in the last cycle carries a flag, which replaces
+  the slot-age compare of a run start. The window is shifted by a
+  five-stage logarithmic shifter, with the appended halves placed on the
+  registered count.
 
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,

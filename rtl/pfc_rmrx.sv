@@ -89,7 +89,6 @@ module pfc_rmrx #(
     logic               sof;
     logic               eof;
     logic [TAG_W-1:0]   tag;
-    logic [TIME_W-1:0]  arrival;
     logic               cut;
     logic               beat_first;   // half 0 of its beat
     logic               beat_last;    // the beat has no later half
@@ -152,6 +151,7 @@ module pfc_rmrx #(
   logic [INDEX_W-1:0] store_index;
   logic [2*HALF_W-1:0] store_llr;
   logic [1:0] store_mrk;
+  logic [TIME_W-1:0] store_arrival;
 
   pfc_rmrx_buf #(
       .CFG(CFG),
@@ -176,6 +176,7 @@ module pfc_rmrx #(
       .store_index   (store_index),
       .store_llr     (store_llr),
       .store_mrk     (store_mrk),
+      .store_arrival (store_arrival),
       .arrive_plain  (arrive_plain),
       .arrive_start  (arrive_start),
       .stored        (stored),
@@ -204,7 +205,6 @@ module pfc_rmrx #(
   logic make_step;
   logic step_close;
   logic run_start;
-  logic [TIME_W-1:0] step_arrival;
   logic step_due;
   issue_t issue;
   // verilator lint_off UNUSEDSIGNAL
@@ -230,8 +230,7 @@ module pfc_rmrx #(
       .CFG(CFG),
       .half_t(half_t),
       .issue_t(issue_t),
-      .WINDOW(WINDOW),
-      .TIME_W(TIME_W)
+      .WINDOW(WINDOW)
   ) u_step (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -275,7 +274,6 @@ module pfc_rmrx #(
       .make_step      (make_step),
       .step_close     (step_close),
       .run_start      (run_start),
-      .step_arrival   (step_arrival),
       .step_due       (step_due),
       .issue          (issue),
       .g0             (g0),
@@ -362,10 +360,12 @@ module pfc_rmrx #(
   logic [HALF_W-1:0] store_llr_u;
   logic [HALF_W-1:0] store_llr_v;
   logic store_marker;
+  logic [TIME_W-1:0] store_step_arrival;
 
   pfc_rmrx_store #(
       .CFG   (CFG),
-      .HALVES(HALVES)
+      .HALVES(HALVES),
+      .TIME_W(TIME_W)
   ) u_store (
       .clk          (clk),
       .write        (store_write),
@@ -373,12 +373,14 @@ module pfc_rmrx #(
       .write_index  (store_index),
       .write_llr    (store_llr),
       .write_mrk    (store_mrk),
+      .write_arrival(store_arrival),
       .read         (store_read),
       .read_v       (store_read_v),
       .read_index   (store_read_index),
       .llr_u        (store_llr_u),
       .llr_v        (store_llr_v),
-      .mrk          (store_marker)
+      .mrk          (store_marker),
+      .arrival      (store_step_arrival)
   );
 
   pfc_rmrx_issue #(
@@ -392,7 +394,6 @@ module pfc_rmrx #(
       .srst             (srst),
       .cycle            (cycle_q),
       .in_run_start     (run_start),
-      .in_arrival       (step_arrival),
       .in_half0         (need_v ? g1.beat_first : g0.beat_first),
       .in_entered       (need_v ? g1.entered : g0.entered),
       .in_due           (step_due),
@@ -407,6 +408,7 @@ module pfc_rmrx #(
       .store_llr_u      (store_llr_u),
       .store_llr_v      (store_llr_v),
       .store_marker     (store_marker),
+      .store_arrival    (store_step_arrival),
       .out_valid        (out_valid),
       .out_step         (out_step),
       .out_close        (out_close),

@@ -38,6 +38,7 @@ module pfc_rmrx_buf #(
     output logic [            $clog2(HALVES)-1:0] store_index,
     output logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr,
     output logic [                           1:0] store_mrk,
+    output logic [                    TIME_W-1:0] store_arrival,
 
     // Beats not yet in the window
     output logic [1:0] arrive_plain,  // in the arrival stages, kept or with no descriptor
@@ -87,13 +88,13 @@ module pfc_rmrx_buf #(
 
   typedef struct packed {
     pk_user_t           user;
-    logic [TIME_W-1:0]  arrival;
-    logic [INDEX_W-1:0] index;    // of half 0 in the half store
-    logic               cut;      // a later beat of the stream was dropped
+    logic [INDEX_W-1:0] index;  // of half 0 in the half store
+    logic               cut;    // a later beat of the stream was dropped
   } beat_ctrl_t;
 
   typedef struct packed {
     logic [2*HALF_W-1:0] data;
+    logic [TIME_W-1:0]   arrival;
     beat_ctrl_t          ctrl;
   } beat_t;
 
@@ -116,7 +117,8 @@ module pfc_rmrx_buf #(
   always_ff @(posedge clk) begin
     arrive_q[0] <= '{
         data: s_llr_tdata,
-        ctrl: '{user: pk_user_t'(s_llr_tuser), arrival: cycle, index: '0, cut: 1'b0}
+        arrival: cycle,
+        ctrl: '{user: pk_user_t'(s_llr_tuser), index: '0, cut: 1'b0}
     };
     arrive_q[1] <= arrive_q[0];
   end
@@ -332,6 +334,7 @@ module pfc_rmrx_buf #(
   assign store_index = half_wr_q;
   assign store_llr = arrive_q[1].data;
   assign store_mrk = arrive_q[1].ctrl.user.mrk;
+  assign store_arrival = arrive_q[1].arrival;
 
   always_comb begin
     write_ctrl = arrive_q[1].ctrl;
@@ -366,7 +369,6 @@ module pfc_rmrx_buf #(
     half.sof = ctrl.user.sof[second];
     half.eof = ctrl.user.eof[second];
     half.tag = second ? ctrl.user.tag1 : ctrl.user.tag0;
-    half.arrival = ctrl.arrival;
     half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;

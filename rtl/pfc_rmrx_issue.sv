@@ -18,7 +18,6 @@ module pfc_rmrx_issue #(
     input logic in_step,
     input logic in_close,
     input logic in_run_start,  // the step's steps-since-start count is 0
-    input logic [TIME_W-1:0] in_arrival,  // of the beat with the step's last LLR
     input logic in_half0,  // that LLR is in half 0 of its beat
     input logic in_entered,  // and its half entered the window in the last cycle
     output logic in_due,  // the step may take this slot
@@ -27,12 +26,13 @@ module pfc_rmrx_issue #(
     input logic nodesc_pulse,
 
     // Half store read, data one cycle later
-    output logic                                store_read,
-    output logic                                store_read_v,
-    output logic [                 INDEX_W-1:0] store_read_index,
-    input  logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_u,
-    input  logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_v,
-    input  logic                                store_marker,
+    output logic store_read,
+    output logic store_read_v,
+    output logic [INDEX_W-1:0] store_read_index,
+    input logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_u,
+    input logic [CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr_v,
+    input logic store_marker,
+    input logic [TIME_W-1:0] store_arrival,  // of the half with the step's last LLR
 
     // Steps toward pfc_dec_core and pfc_time
     output logic      out_valid,
@@ -55,13 +55,86 @@ module pfc_rmrx_issue #(
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam logic [LLR_W-1:0] LLR_MIN_SAT = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
 
+  // A half that came through the bypass is decided three cycles after its
+  // beat, and every other half later, so the slot age of a run start falls
+  // short of its need only on a half 1 just entered. The flag replaces the
+  // age compare on the decision path.
+  assign in_due = !in_run_start || in_half0 || !in_entered;
+
+  // STAGE B REGISTERS
+  logic   b_valid;
+  logic   b_close;
+  logic   b_step;  // before the soft reset gate
+  logic   b_srst;
+  logic   b_run_start;
+  logic   b_half0;
+  issue_t b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_close <= 1'b0;
+      b_step  <= 1'b0;
+      b_srst  <= 1'b0;
+    end else begin
+      b_valid <= in_step && !srst;
+      b_close <= in_close && !srst;
+      b_step  <= in_step;
+      b_srst  <= srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b <= in_issue;
+    b_run_start <= in_run_start;
+    b_half0 <= in_half0;
+  end
+
+  // STAGE C: HALF STORE READ
+  assign store_read = b_valid;
+  assign store_read_v = b.need_v;
+  assign store_read_index = b.index;
+
+  logic   c_valid;
+  logic   c_close;
+  logic   c_step;
+  logic   c_srst;
+  logic   c_run_start;
+  logic   c_half0;
+  // verilator lint_off UNUSEDSIGNAL
+  issue_t c;  // the index was read a stage earlier
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+      c_close <= 1'b0;
+      c_step  <= 1'b0;
+      c_srst  <= 1'b0;
+    end else begin
+      c_valid <= b_valid && !srst;
+      c_close <= b_close && !srst;
+      c_step  <= b_step;
+      c_srst  <= b_srst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c <= b;
+    c_run_start <= b_run_start;
+    c_half0 <= b_half0;
+  end
+
   // SLOT RULE
   // A run start takes the slot after its place in the stream, which is one
   // cycle before its beat when the step ends in half 0, because packing held
   // that beat back. The wait is counted from the nominal slot, which a run
-  // takes over from the step before it unless its own place comes later.
+  // takes over from the step before it unless its own place comes later. The
+  // arrival cycle comes from the half store, so the rule runs two cycles
+  // after the decision on the decision's steps and soft reset, delayed alike.
   localparam logic [TIME_W-1:0] PACK = TIME_W'(1);  // packing allowance P
   localparam logic [TIME_W-1:0] DECIDE_DELAY = TIME_W'(3);  // beat taken to its decision cycle
+  localparam logic [TIME_W-1:0] READ_DELAY = TIME_W'(2);  // decision to this stage
 
   logic [TIME_W-1:0] slot_age;  // slot minus the arrival of the step's last LLR
   logic [TIME_W-1:0] run_need;  // least slot age of a run start
@@ -70,76 +143,22 @@ module pfc_rmrx_issue #(
   logic [TIME_W-1:0] lag_wait;
   logic [TIME_W-1:0] step_wait;
 
-  assign slot_age = cycle - in_arrival - DECIDE_DELAY;
-  assign run_need = PACK - TIME_W'(in_half0);
-  assign run_wait = slot_age - run_need;
-  // A half that came through the bypass is decided three cycles after its
-  // beat, and every other half later, so the slot age of a run start falls
-  // short of its need only on a half 1 just entered. The flag replaces the
-  // age compare on the decision path.
-  assign in_due = !in_run_start || in_half0 || !in_entered;
-  assign lag_wait = nominal_lag_q - 1'b1;
-  assign step_wait = (in_run_start && (run_wait < lag_wait)) ? run_wait : lag_wait;
+  assign slot_age  = cycle - store_arrival - DECIDE_DELAY - READ_DELAY;
+  assign run_need  = PACK - TIME_W'(c_half0);
+  assign run_wait  = slot_age - run_need;
+  assign lag_wait  = nominal_lag_q - 1'b1;
+  assign step_wait = (c_run_start && (run_wait < lag_wait)) ? run_wait : lag_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nominal_lag_q <= '1;
-    end else if (srst) begin
+    end else if (c_srst) begin
       nominal_lag_q <= '1;
-    end else if (in_step) begin
+    end else if (c_step) begin
       nominal_lag_q <= step_wait + 1'b1;
     end else if (nominal_lag_q != '1) begin
       nominal_lag_q <= nominal_lag_q + 1'b1;
     end
-  end
-
-  // STAGE B REGISTERS
-  logic   b_valid;
-  logic   b_close;
-  issue_t b;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_close <= 1'b0;
-    end else begin
-      b_valid <= in_step && !srst;
-      b_close <= in_close && !srst;
-    end
-  end
-
-  logic [TIME_W-1:0] b_wait;
-
-  always_ff @(posedge clk) begin
-    b <= in_issue;
-    b_wait <= step_wait;
-  end
-
-  // STAGE C: HALF STORE READ
-  assign store_read = b_valid;
-  assign store_read_v = b.need_v;
-  assign store_read_index = b.index;
-
-  logic                c_valid;
-  logic                c_close;
-  // verilator lint_off UNUSEDSIGNAL
-  issue_t              c;  // the index was read a stage earlier
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [TIME_W-1:0] c_wait_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid <= 1'b0;
-      c_close <= 1'b0;
-    end else begin
-      c_valid <= b_valid && !srst;
-      c_close <= b_close && !srst;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    c <= b;
-    c_wait_count <= b_wait;
   end
 
   // WAIT AND GAPS
@@ -155,7 +174,7 @@ module pfc_rmrx_issue #(
     c_last = c.last;
     c_short = c.short_frame;
     c_long = c.long_frame;
-    c_wait = c_wait_count[TIME_W-1] ? '1 : WAIT_W'(c_wait_count);
+    c_wait = step_wait[TIME_W-1] ? '1 : WAIT_W'(step_wait);
     c_underrun = c_valid && (c.since != '0) && !out_valid;
   end
 
@@ -230,7 +249,7 @@ module pfc_rmrx_issue #(
 
   // ASSERTIONS
   a_due_age :
-  assert property (@(posedge clk) disable iff (!rst_n) in_step && in_run_start |->
+  assert property (@(posedge clk) disable iff (!rst_n) c_step && !c_srst && c_run_start |->
       slot_age >= run_need)
   else $error("pfc_rmrx_issue: run start issued before its slot");
 

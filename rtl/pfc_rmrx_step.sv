@@ -5,8 +5,7 @@ module pfc_rmrx_step #(
     parameter type tbl_code_t = pfc_pkg::pfc_types#(CFG)::tbl_code_t,
     parameter type half_t = logic,
     parameter type issue_t = logic,
-    parameter int unsigned WINDOW = 16,  // halves
-    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
+    parameter int unsigned WINDOW = 16  // halves
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,7 +63,6 @@ module pfc_rmrx_step #(
     output logic make_step,
     output logic step_close,
     output logic run_start,
-    output logic [TIME_W-1:0] step_arrival,
     input logic step_due,
     output issue_t issue,
     // verilator lint_off UNUSEDSIGNAL
@@ -168,6 +166,8 @@ module pfc_rmrx_step #(
   logic next_valid;
   logic step_cut;
   logic step_exp_last;
+  logic record_is_data;
+  logic record_exp_last;
   logic step_last;
   logic step_short;
   logic step_long;
@@ -269,12 +269,82 @@ module pfc_rmrx_step #(
     end
   end
 
+  // FRAME END AHEAD
+  // The counter comparisons that the decision reads are kept as flags beside
+  // the counters and updated from candidates worked out on the registers.
+  // The head's length flags follow a take like the need-v bits.
+  function automatic logic [1:0] tail_flags(input logic [TAIL_W-1:0] count,
+                                            input logic [TAIL_W-1:0] length);
+    return {(count + 1'b1) == length, count == length};
+  endfunction
+
+  logic left_zero_q;  // data_left_q == 0
+  logic left_one_q;  // data_left_q == 1
+  logic tail_zero_q;  // tail_now == 0
+  logic tail_one_q;  // tail_now == 1
+  logic tail_next_q;  // tail_count_q + 1 == tail_now
+  logic tail_full_q;  // tail_count_q == tail_now
+  logic head_len_one_q;
+  logic next_len_one_q;
+  logic head_has_data_q;
+  logic next_has_data_q;
+  logic head_len_one;
+  logic head_has_data;
+  logic [TAIL_W-1:0] tail_len_next;
+  logic [1:0] flags_data_step;  // {next, full} after a data step
+  logic [1:0] flags_head_tail;  // after a tail step that binds the head
+  logic [1:0] flags_bound_tail;  // after a tail step of the bound frame
+  logic [1:0] flags_hold;  // with no step
+
+  assign head_len_one = took_q ? next_len_one_q : head_len_one_q;
+  assign head_has_data = took_q ? next_has_data_q : head_has_data_q;
+  assign tail_len_next = bind_now ? head_tail : tail_now;
+  assign flags_data_step = tail_flags('0, tail_len_next);
+  assign flags_head_tail = tail_flags(TAIL_W'(1), tail_len_next);
+  assign flags_bound_tail = tail_flags(tail_count_q + 1'b1, tail_len_next);
+  assign flags_hold = tail_flags(tail_count_q, tail_len_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_zero_q <= 1'b1;
+      left_one_q <= 1'b0;
+      tail_zero_q <= 1'b1;
+      tail_one_q <= 1'b0;
+      tail_next_q <= 1'b0;
+      tail_full_q <= 1'b1;
+      head_len_one_q <= 1'b0;
+      next_len_one_q <= 1'b0;
+      head_has_data_q <= 1'b0;
+      next_has_data_q <= 1'b0;
+    end else begin
+      head_len_one_q  <= (dec_head.length == LEN_W'(1));
+      next_len_one_q  <= (dec_next.length == LEN_W'(1));
+      head_has_data_q <= (dec_head.length != '0);
+      next_has_data_q <= (dec_next.length != '0);
+      if (!srst) begin
+        tail_zero_q <= (tail_len_next == '0);
+        tail_one_q  <= (tail_len_next == TAIL_W'(1));
+        if (make_step && step_is_data) begin
+          left_zero_q <= bound ? left_one_q : head_len_one;
+          left_one_q <= bound ? (data_left_q == LEN_W'(2)) : (dec_head.length == LEN_W'(2));
+          {tail_next_q, tail_full_q} <= flags_data_step;
+        end else if (make_step) begin
+          left_zero_q <= 1'b1;
+          left_one_q <= 1'b0;
+          {tail_next_q, tail_full_q} <= bound ? flags_bound_tail : flags_head_tail;
+        end else begin
+          {tail_next_q, tail_full_q} <= flags_hold;
+        end
+      end
+    end
+  end
+
   // Frame state seen by the decision
   // A frame that has all its steps counts as ended, and a lone half that
   // ends a beat before a frame start in the same beat is dropped in the same
   // cycle, so neither costs a step cycle. A running frame cut by a frame
   // start is closed on the new frame's first step.
-  assign frame_full = (state_q == ST_BOUND) && (data_left_q == '0) && (tail_count_q == tail_now);
+  assign frame_full = (state_q == ST_BOUND) && left_zero_q && tail_full_q;
   assign running = (state_q == ST_BOUND) && !frame_full;
   assign run_need_v = bound_need_v_q[0];
   assign end_at_sof = running && h0_valid && h0.sof;
@@ -440,18 +510,25 @@ module pfc_rmrx_step #(
       (next_sof || ((next_eof || next_cut || after_sof) && next_need_v));
   assign reveal_cut = step_reveal && !next_sof && !next_eof && next_cut;
   assign step_cut = need_v ? g1.cut : g0.cut;
-  assign step_is_data = (f_data_left != '0);
+  assign step_is_data = bound ? !left_zero_q : head_has_data;
   assign step_exp_last = step_is_data ?
+      ((bound ? left_one_q : head_len_one) &&
+       (!f_term || (bind_now ? (head_tail == '0) : tail_zero_q))) :
+      (bound ? tail_next_q : tail_one_q);
+  assign step_last = step_exp_last || step_end_half || step_reveal;
+
+  // The record of a close that no step carries takes the same predicate
+  // from the head's own fields, which the flags above do not follow.
+  assign record_is_data = (f_data_left != '0);
+  assign record_exp_last = record_is_data ?
       ((f_data_left == LEN_W'(1)) &&
        (!f_term || (bind_now ? (head_tail == '0) : (tail_now == '0)))) :
       ((f_tail_count + 1'b1) == tail_now);
-  assign step_last = step_exp_last || step_end_half || step_reveal;
   // A cut after the expected last step leaves the frame long.
   assign step_long = step_exp_last && !(need_v ? g1.eof : g0.eof);
   assign step_short = !step_exp_last && (step_end_half || step_reveal);
   assign step_broken = broken_q || (!bound && lost_break_q) || close_prev;
   assign run_start = (f_fresh && f_first) || step_broken;
-  assign step_arrival = need_v ? g1.arrival : g0.arrival;
   assign step_since = (f_fresh && f_first) ? '0 : step_broken ? '0 : since_q;
   assign step_erase = (f_fresh && f_first) ? 1'b0 : step_broken ? 1'b1 : erase_q;
 
@@ -461,9 +538,8 @@ module pfc_rmrx_step #(
   // The same for a frame bound before this cycle. A descriptor compare that
   // looks past the step's frame end uses this one, so that the head length
   // never reaches a take.
-  assign bound_exp_last = (data_left_q != '0) ?
-      ((data_left_q == LEN_W'(1)) && (!frame_term_q || (tail_now == '0))) :
-      ((tail_count_q + 1'b1) == tail_now);
+  assign bound_exp_last = !left_zero_q ? (left_one_q && (!frame_term_q || tail_zero_q)) :
+      tail_next_q;
   assign bound_ends = bound && make_step && (bound_exp_last || step_end_half || step_reveal);
   assign step_halves = 3'(skip_count) + (need_v ? 3'd2 : 3'd1);
   assign consume = (step_ends || drop_g0) ? drop_end :
@@ -557,11 +633,11 @@ module pfc_rmrx_step #(
     issue.cut = (step_cut && !(need_v ? g1.eof : g0.eof)) || reveal_cut;
     issue.close_overrun = close_prev ? ((end_at_u || end_at_u2) && h0.cut && !h0.eof) :
         (g0.cut && !g0.eof);
-    issue.last = step_last;
+    issue.last = record_exp_last || step_end_half || step_reveal;
     issue.short_frame = step_short || make_close;
     issue.long_frame = step_long;
-    issue.last_data = step_is_data && (f_data_left == LEN_W'(1));
-    issue.tail = !step_is_data;
+    issue.last_data = record_is_data && (f_data_left == LEN_W'(1));
+    issue.tail = !record_is_data;
     issue.need_v = need_v;
     issue.fresh = f_fresh && f_first;
     issue.first = f_first;
@@ -599,6 +675,18 @@ module pfc_rmrx_step #(
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |->
       head_need_v == table_head_need_v)
   else $error("pfc_rmrx_step: registered need-v bits of the head differ from the table");
+
+  a_end_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {left_zero_q, left_one_q, tail_zero_q, tail_one_q, tail_next_q, tail_full_q} ==
+      {data_left_q == '0, data_left_q == LEN_W'(1), tail_now == '0, tail_now == TAIL_W'(1),
+       (tail_count_q + 1'b1) == tail_now, tail_count_q == tail_now})
+  else $error("pfc_rmrx_step: frame end flags differ from the counters");
+
+  a_step_last :
+  assert property (@(posedge clk) disable iff (!rst_n) make_step |->
+      step_is_data == record_is_data && step_exp_last == record_exp_last)
+  else $error("pfc_rmrx_step: registered end predicate differs from the counters");
 
   a_step_bound :
   assert property (@(posedge clk) disable iff (!rst_n) make_step |-> bound || bind_now)

@@ -1,7 +1,8 @@
 // Half store of pfc_rmrx: LLRs and marker of every accepted half, kept at its running half index.
 module pfc_rmrx_store #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
-    parameter int unsigned HALVES = 64
+    parameter int unsigned HALVES = 64,
+    parameter int unsigned TIME_W = pfc_pkg::WAIT_W + 1
 ) (
     input logic clk,
 
@@ -11,6 +12,7 @@ module pfc_rmrx_store #(
     input logic [            $clog2(HALVES)-1:0] write_index,
     input logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] write_llr,
     input logic [                           1:0] write_mrk,
+    input logic [                    TIME_W-1:0] write_arrival,
 
     // Step read, v behind u, data one cycle later
     input  logic                                read,
@@ -18,7 +20,8 @@ module pfc_rmrx_store #(
     input  logic [          $clog2(HALVES)-1:0] read_index,
     output logic [CFG.lanes*pfc_pkg::LLR_W-1:0] llr_u,
     output logic [CFG.lanes*pfc_pkg::LLR_W-1:0] llr_v,
-    output logic                                mrk
+    output logic                                mrk,
+    output logic [                  TIME_W-1:0] arrival      // of the step's last half
 );
 
   localparam int unsigned HALF_W = CFG.lanes * pfc_pkg::LLR_W;
@@ -27,6 +30,7 @@ module pfc_rmrx_store #(
   localparam int unsigned ADDR_W = INDEX_W - 1;
 
   typedef struct packed {
+    logic [TIME_W-1:0] arrival;
     logic              mrk;
     logic [HALF_W-1:0] llr;
   } word_t;
@@ -41,6 +45,7 @@ module pfc_rmrx_store #(
   word_t              write_word      [2];
   word_t              read_word       [2];
   logic               read_odd_q;
+  logic               read_pair_q;
   logic  [ADDR_W-1:0] write_next_addr;
   logic  [ADDR_W-1:0] read_next_addr;
 
@@ -51,13 +56,21 @@ module pfc_rmrx_store #(
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       if (write_index[0] == bank[0]) begin
-        write_addr[bank]   = write_index[INDEX_W-1:1];
+        write_addr[bank] = write_index[INDEX_W-1:1];
         write_enable[bank] = write;
-        write_word[bank]   = '{mrk: write_mrk[0], llr: write_llr[HALF_W-1:0]};
+        write_word[bank] = '{
+            arrival: write_arrival,
+            mrk: write_mrk[0],
+            llr: write_llr[HALF_W-1:0]
+        };
       end else begin
-        write_addr[bank]   = write_next_addr;
+        write_addr[bank] = write_next_addr;
         write_enable[bank] = write && !write_partial;
-        write_word[bank]   = '{mrk: write_mrk[1], llr: write_llr[2*HALF_W-1:HALF_W]};
+        write_word[bank] = '{
+            arrival: write_arrival,
+            mrk: write_mrk[1],
+            llr: write_llr[2*HALF_W-1:HALF_W]
+        };
       end
       if (read_index[0] == bank[0]) begin
         read_addr[bank]   = read_index[INDEX_W-1:1];
@@ -87,13 +100,15 @@ module pfc_rmrx_store #(
 
   always_ff @(posedge clk) begin
     if (read) begin
-      read_odd_q <= read_index[0];
+      read_odd_q  <= read_index[0];
+      read_pair_q <= read_v;
     end
   end
 
   assign llr_u = read_odd_q ? read_word[1].llr : read_word[0].llr;
   assign llr_v = read_odd_q ? read_word[0].llr : read_word[1].llr;
-  assign mrk   = read_odd_q ? read_word[1].mrk : read_word[0].mrk;
+  assign mrk = read_odd_q ? read_word[1].mrk : read_word[0].mrk;
+  assign arrival = (read_odd_q == read_pair_q) ? read_word[0].arrival : read_word[1].arrival;
 
   // ASSERTIONS
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
