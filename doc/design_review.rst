@@ -310,3 +310,80 @@ against the requirements, this specification and the RTL as built.
      - Only queues already in flops may be made smaller. No depth was
        changed.
      - ``make pnr PNR_STEP=synth`` cell counts by block
+
+LLR-input rebuild review
+------------------------
+
+A review read the plan to rebuild the LLR input around control records and
+LLRs read by index, against the requirements, this specification and the
+LLR input as built. The half store, the registered look-aheads and the
+registered end predicates are built. The frame-start queue with its jumps
+is not, so DR-23 and DR-24 describe faults of a part that does not exist
+yet, and their tests run against the window design that remains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-23
+     - Three descriptors whose frames never arrive are queued ahead of A
+       (two steps, fresh) and B (continuous, same chain). The radio sends
+       A, three one-step frames with stale tags, then B, back to back. A
+       drop run that stops at every stale frame start issues B's first
+       step one slot late, so UNDERRUN counts a gap that the slot rule
+       does not give and every later wait grows.
+     - major
+     - Planned: a registered search of the first frame-start queue entries
+       finds the first frame start that can still meet a descriptor, and
+       the drop run jumps there. Not built. The window design loses the
+       slot in the same way.
+     - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed`` and
+       ``stale_bursts_jitter`` fail and are listed as known issues)
+   * - DR-24
+     - A small frame-start queue. One-step frames at rate 2/3 can be a
+       single half, two can arrive in a beat, and about 40 frame starts
+       can wait behind lost descriptors. A push into a full queue loses a
+       frame start, and its descriptor later completes as lost.
+     - major
+     - Planned: one queue entry per half of the store, with an assertion
+       that a push never finds it full. Not built, so no frame start can
+       be lost this way today.
+     - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``), binds
+       and DEC_LOST checked against the model
+   * - DR-25
+     - A 40-bit control record with tag, arrival and compare bits in a
+       16-entry window takes well over 10,000 cells at 4 lanes once the
+       decision, binding and issue logic are added.
+     - major
+     - Arrival and marker moved beside the LLRs into the half store and
+       are read by index. The tag still rides in the window until the
+       frame-start queue is built.
+     - ``syn/synth.sh pfc_syn_rmrx`` at the layout configuration, with
+       cells by submodule (22,138 cells, the aim of 10,000 not met)
+   * - DR-26
+     - An overrun decided on the occupancy registered before this cycle's
+       release drops a beat that arrives while the step in the slot before
+       frees the oldest of a full buffer, which the specification keeps.
+     - minor
+     - The overrun outcomes stay worked out in advance on the registered
+       window for each possible release, so the capacity is unchanged.
+     - tb_pfc_rmrx (``capacity_paced``, ``capacity_packed``), which fail
+       unless a beat is kept at the capacity edge
+   * - DR-27
+     - Need-v registered only for the bound frame's next two steps and the
+       head's first step. Whether the first step of a two-step rate-2/3
+       frame ends the frame depends on the head's second step, and a bind
+       after a lost take needs the entry behind the head.
+     - minor
+     - Need-v is registered for the first three steps of the head and of
+       the entry behind it, a bind loads the bound frame's pair from them,
+       and assertions check every copy against the table.
+     - tb_pfc_rmrx (``two_steps_packed_*``, ``two_steps_paced_*``), and the
+       cone check of ``make elab`` that no bit of the code parameters
+       (period and puncture patterns) reaches the consume count, the next
+       window or the takes

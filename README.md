@@ -106,10 +106,11 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
   two-stage offset min-sum check node, graph-colored single-port pre-store
   banks, a steered post store and a CN-to-VN bypass; inactive processors are
   pure delays of the same length
-- LLR input in registered stages (halves queue with its beat control words
-  in RAM, frame binding by tag one step ahead, step assembly with the bound
-  descriptor's rate, slot issue), with a packing allowance in the slot rule
-  and the extra delay reported in TUSER
+- LLR input that decides on short control records and reads the LLRs by
+  half index from a two-bank half store one stage later (frame binding by
+  tag one step ahead, need-v bits and end predicates registered a cycle
+  ahead, step assembly with the bound descriptor's rate, slot issue), with a
+  packing allowance in the slot rule and the extra delay reported in TUSER
 - output FIFO in RAM behind a registered port stage, whose overflow drops and
   closes only the frame concerned, with closing beats marked in the wait
   field; every stream port is registered toward the internal state
@@ -126,7 +127,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decoder latency L at the defaults | at most 1,700 cycles, constant | 1,616 cycles, the same for every decoded beat and marker; LAT_DEC_PORT reads 1,625 (D_RX 6, D_OUT 3) | `make test` (sv_regs, the latency checker on every decoded beat and the trace checker) |
+| Decoder latency L at the defaults | at most 1,700 cycles, constant | 1,616 cycles, the same for every decoded beat and marker; LAT_DEC_PORT reads 1,626 (D_RX 7, D_OUT 3) | `make test` (sv_regs, the latency checker on every decoded beat and the trace checker) |
 | Encoder latency | at most 8 cycles, fixed | 5 cycles per full beat, 6 per partial beat | `make test` (every coded beat of the encoder scenarios) |
 | Throughput | one step per cycle in both directions, only tails idle | one step per cycle in both directions, also across chain boundaries at full line rate and for back-to-back one-step frames; a lost descriptor can hold the next frame back by one slot, which its wait field carries | `make test` (throughput checks of the trace checker, scenarios `full_rate`, `small_full_rate`, `dec_one_step`, `small_dec_one_step`) |
 | Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors), measured on the reference model, which the RTL matches bit for bit | `python3 dv/model/accuracy.py` (full run, not repeated this round); `make test` runs `--quick` |
@@ -144,7 +145,8 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds at 1a387ca (28 min 21 s with `JOBS=3 BUILD_PARALLEL=1`, of which 28 min building on a shared machine); the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -101.0 ps and 30,780 cells (from -2,298.4 ps and 31,959 cells) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +8.4 ps, 30,538 cells and 10 macros (the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -70.2 ps and 22,138 cells (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,402.6 ps after synthesis at e9ab2ef (2,920,195 standard cells, 2,658 macros, 1 h 04 min, 7.2 GB), all 30 worst endpoints on the LLR-input loop; not run on the final RTL | `make synth` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time` and `pfc_rmtx` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,365.6 ps, worst hold +10.7 ps at WC, at 6cf154b); `pfc_dec_core` failed twice in placement legalization (see known issues); the other seven blocks not run | `make pnr BLOCK=...`, `make pnr-report` |
@@ -183,19 +185,24 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- Timing at 333 MHz is not closed. The full build at e9ab2ef missed by
-  2,402.6 ps after synthesis, every reported endpoint on the LLR-input loop
-  (window count, decision, window shift). The reworked loop keeps the beat
-  control words in the buffer RAM and selects consume outcomes worked out in
-  advance, which brings the LLR input from -2,298.4 ps to -101.0 ps at the
-  layout configuration. It still closes the loop in one cycle. The planned
-  form, with the frame state registered beside the candidate outcomes and
-  each half carrying its distance to the next frame start from entry, is
-  not built. Neither `make synth` nor `make synth-layout` was run on the
-  final RTL.
-- The LLR input is 30,780 cells at the layout configuration, against an
-  aim of 10,000. The window shift of 64-bit halves takes most of it. Keeping
-  the LLRs in a ring read through a head pointer is the planned cut.
+- The LLR input misses 333 MHz by 70.2 ps alone at the layout
+  configuration after two attempts on the rebuilt unit (-163.7 ps, then
+  -70.2 ps), and it is 22,138 cells there against an aim of 10,000. It
+  meets the clock at 32 lanes by 8.4 ps. The worst path runs from the
+  `dec_head_valid` input through the tag compares of `pfc_rmrx_bind` and
+  the decision into the window count. Tags and their compares still ride
+  in the window, and they take most of the cells. The frame-start queue,
+  which would hold them outside the loop and let a drop run jump over
+  several frames with no descriptor, is not built.
+- A drop run over several frames with stale tags in a row costs the next
+  bound step a slot, which UNDERRUN counts and the wait field carries
+  (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`, listed as
+  known issues). The specification drops such frames without a slot. The
+  decoded data stay correct. The frame-start queue above is the fix.
+- tb_pfc_rmrx seeds 37 and 64 issue a first step one slot later than the
+  testbench model after five lost descriptors, and after an overrun
+  followed by three lost descriptors. Whether the testbench model or the
+  LLR input is wrong is not settled.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
