@@ -306,6 +306,39 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      -
      -
      - as above
+   * - ``pfc_syn_rmrx``
+     - LLRs in the indexed half store, read after the decision
+     - 25,444 (3)
+     -
+     - -163.7
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - need-v bits, period lengths and end predicates registered a cycle
+       ahead (final RTL)
+     - 22,138 (3)
+     -
+     - -70.2
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - half store, need-v bits registered
+     - 35,916 (10)
+     -
+     - -172.8
+     -
+     -
+     - ``syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1``
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - final RTL
+     - 30,538 (10)
+     -
+     - +8.4
+     -
+     -
+     - as above
    * - ``pfc_top_layout``
      - main at 6cf154b (RAM wrappers with the ``READ_HOLD`` parameter,
        every hold kept)
