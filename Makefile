@@ -220,13 +220,14 @@ synth-layout:
 # The layout build is placed and routed block by block, each block as its own
 # top at the layout configuration, one run at a time. BLOCK picks one block and
 # PNR_STEP=synth stops after synthesis. pnr-report prints the routed results.
+# The flow runs OpenROAD with JOBS threads.
 PNR_BLOCKS := pfc_dec_core pfc_bist pfc_rmrx pfc_tbl pfc_sched pfc_enc pfc_rmtx pfc_dout pfc_time pfc_regs
 BLOCK ?=
 PNR_STEP ?= finish
 .PHONY: pnr pnr-report
 pnr:
 	@failed=""; for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
-	  PNR_WORK=$(abspath $(BUILD))/pnr syn/pnr/run.sh $$block $(PNR_STEP) || failed="$$failed $$block"; \
+	  PNR_WORK=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) syn/pnr/run.sh $$block $(PNR_STEP) || failed="$$failed $$block"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr $(if $(filter synth,$(PNR_STEP)),--synth) $(or $(BLOCK),$(PNR_BLOCKS))
