@@ -696,39 +696,56 @@ counts differ, and above 55,000 cells. The recovery and removal slack of
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are standard cells after synthesis, with macros apart, from
-``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b. The
-routed figures are from ``make pnr BLOCK=<block>``, read by
-``make pnr-report``. Slack is the worst over every path of the block at
-each corner after route, with the parasitics extracted by the flow. Run
-time is the sum of the flow steps, on a machine shared with a full
-synthesis and other jobs (load average near 30 on 8 cores), and peak
-memory is that of the largest step (detailed routing).
+Cells are standard cells after synthesis, with macros apart. They are
+from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
+except for ``pfc_tbl`` and ``pfc_sched``, whose counts are from their
+runs on bbe56f4 (the RTL of 9695550). The routed figures are from
+``make pnr BLOCK=<block>``, read by ``make pnr-report``. Slack is the
+worst over every path of the block at each corner after route, with the
+parasitics extracted by the flow. Area is the design area of the final
+report, macros included. Run time is the sum of the flow steps, on a
+machine shared with a full synthesis and other jobs (load average between
+4 and 30 on 8 cores), and peak memory is that of the largest step
+(detailed routing).
 
-================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
-Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Util.  Run time  Peak mem
-================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
-``pfc_dec_core``  45,908  120     not run
+================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
+Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
+================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
+``pfc_dec_core``  45,908  120     failed
 ``pfc_bist``      43,543  0       not run
 ``pfc_rmrx``      28,567  1       not run
-``pfc_tbl``       4,107   16      not run
-``pfc_sched``     19,615  2       not run
+``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
+``pfc_sched``     20,324  2       stopped
 ``pfc_enc``       2,628   0       not run
-``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0    34%    29 min    2.4 GB
+``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0             34%    29 min    2.4 GB
 ``pfc_dout``      5,678   1       not run
-``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0    33%    25 min    2.6 GB
+``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0             33%    25 min    2.6 GB
 ``pfc_regs``      7,732   0       not run
-================  ======  ======  ========  =======  ========  =======  ===  =====  ========  ========
+================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 
-Slack is in picoseconds. Both routed blocks have every net routed. In both,
-the worst setup and hold paths at WC are the recovery and removal checks
-from ``rst_n``, which confirms that the reset is timed after placement.
-``pfc_time`` needed 208 hold buffers at CTS, with its worst hold
-endpoints on the data pins of its two fakeregfile tiles, which exceeded
-the resizer's default limit. Both runs were resumed once after a stop (``pfc_time``
+Slack is in picoseconds and area in square micrometres. The area of
+``pfc_rmtx`` and ``pfc_time`` was not recorded. Every routed block has
+every net routed, and its placed macro count equals the synthesized one.
+In each, the worst setup and hold paths at WC are the recovery and
+removal checks from ``rst_n``, which confirms that the reset is timed
+after placement. ``pfc_time`` needed 208 hold buffers at CTS, with its
+worst hold endpoints on the data pins of its two fakeregfile tiles, which
+exceeded the resizer's default limit. Both runs were resumed once after a stop (``pfc_time``
 from floorplan after the hold-buffer limit was lifted, ``pfc_rmtx`` at
 detailed routing after it was stopped to keep memory free for the full
 synthesis), and the run time counts each step once.
+
+``pfc_tbl`` ran through in one pass. CTS added 670 hold buffers. Two
+end-of-line keep-out violations on M4, at the read-data pins of a
+fakeregfile_32x46 tile whose outputs run straight to block ports, stayed
+from the fifth router iteration to the fortieth and were cleared in the
+41st.
+
+``pfc_sched`` went through floorplan, placement, CTS (2,118 hold
+buffers) and global route, where its worst WC setup slack with estimated
+parasitics was +969.1 ps and no hold violation was left. Its run was
+stopped in the first iterations of detailed routing, because the machine
+time ran out, so it has no routed result.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
@@ -743,12 +760,14 @@ are the next attempt. A run with 10 um halos on the final RTL was started
 and stopped after floorplan to free the machine for the CI run, so it has
 no result.
 
-The other blocks have not been placed and routed yet. Those above 10,000
-cells had to wait for the end of the full synthesis on the shared machine,
-and the smaller ones were not started once the large blocks began, because
-two layout runs never share a machine. Every block is within the
-55,000-cell limit. Together the blocks are 159,019 cells, against 161,246
-for the whole layout build, whose hierarchy is kept differently.
+``pfc_bist``, ``pfc_rmrx``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs``
+have not been placed and routed yet. ``pfc_rmrx`` is being reworked, and
+the others did not fit in the machine time left after ``pfc_tbl`` and
+``pfc_sched``, because two layout runs never share a machine and
+``pfc_bist`` needs about 18 GB free. Every block is within the
+55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
+against 161,246 for the whole layout build, whose hierarchy is kept
+differently.
 
 Gate level
 ~~~~~~~~~~
@@ -818,9 +837,9 @@ Known issues
 Not run
 -------
 
-- Placement and routing of ``pfc_bist``, ``pfc_rmrx``, ``pfc_tbl``,
-  ``pfc_sched``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` (see Layout
-  results for the blocks that were run).
+- Placement and routing of ``pfc_bist``, ``pfc_rmrx``, ``pfc_enc``,
+  ``pfc_dout`` and ``pfc_regs`` (see Layout results for the blocks that
+  were run).
 - ``make synth`` and ``make synth-layout`` on the final RTL. The last full
   build is at e9ab2ef and the last layout build at 6cf154b, both before the
   shorter LLR-input loop, the hold-free RAM readers, the table copies in
