@@ -210,15 +210,15 @@ These are open today. Each stays listed until it is fixed.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   `pfc_time`, `pfc_rmtx` and `pfc_tbl` are routed clean at both corners.
-  `pfc_sched` was stopped in detailed routing
-  when machine time ran out and has no routed result. `pfc_dec_core` failed twice: detailed placement left 8
-  resizer buffers without a site in pockets between macro halos, and with
+  `pfc_sched` was stopped in detailed routing when machine time ran out and
+  has no routed result. `pfc_dec_core` failed twice: detailed placement left
+  8 resizer buffers without a site in pockets between macro halos, and with
   a wider placement window the clock tree's own legalization left 5 clock
   buffers without a site. A run with wider macro halos was stopped after
   floorplan, unfinished. `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and
   `pfc_regs` have not been run, `pfc_rmrx` because it is being reworked and
-  the others for want of machine time. A path that runs through two blocks is
-  timed only in the whole layout build after synthesis.
+  the others for want of machine time. A path that runs through two blocks
+  is timed only in the whole layout build after synthesis.
 - `make gate-scenario` fails on the netlist of 6cf154b. At cycle 1410
   `dec_head_lost` goes X while the LLR window is empty and its unreset data
   flops are still X. Whether this is X pessimism of the netlist or a
