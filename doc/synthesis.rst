@@ -742,10 +742,12 @@ from the fifth router iteration to the fortieth and were cleared in the
 41st.
 
 ``pfc_sched`` went through floorplan, placement, CTS (2,118 hold
-buffers) and global route, where its worst WC setup slack with estimated
-parasitics was +969.1 ps and no hold violation was left. Its run was
-stopped in the first iterations of detailed routing, because the machine
-time ran out, so it has no routed result.
+buffers) and global route, where its worst slack with estimated
+parasitics was +969.1 ps for setup at WC and +48.0 ps for hold (the
+removal check from ``rst_n`` at BC). Its run was stopped 24 minutes into
+detailed routing, at 70% of the router's first pass with 1,869
+violations found so far, because the machine time ran out, so it has no
+routed result.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
