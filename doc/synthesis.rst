@@ -674,7 +674,8 @@ Running the layout
 clean work folder under ``build/pnr``. ``make pnr`` runs every block, one
 at a time, starting with ``pfc_dec_core``. ``PNR_STEP=synth`` stops after
 synthesis and prints the cell count. A block above 55,000 standard cells
-stops there and fails.
+stops there and fails. ``JOBS`` sets the number of OpenROAD threads
+(``NUM_CORES`` of the flow).
 
 ``syn/pnr/report.py`` (``make pnr-report``, and at the end of every run)
 reads each block's reports and prints one line per block:
