@@ -699,7 +699,7 @@ Layout results
 
 Cells are standard cells after synthesis, with macros apart. They are
 from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
-except for ``pfc_tbl`` and ``pfc_sched``, whose counts are from their
+except for ``pfc_tbl``, ``pfc_sched`` and ``pfc_enc``, whose counts are from their
 runs on bbe56f4 (the RTL of 9695550). The routed figures are from
 ``make pnr BLOCK=<block>``, read by ``make pnr-report``. Slack is the
 worst over every path of the block at each corner after route, with the
@@ -717,7 +717,7 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ``pfc_rmrx``      28,567  1       not run
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
 ``pfc_sched``     20,324  2       stopped
-``pfc_enc``       2,628   0       not run
+``pfc_enc``       2,628   0       stopped
 ``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0             34%    29 min    2.4 GB
 ``pfc_dout``      5,678   1       not run
 ``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0             33%    25 min    2.6 GB
@@ -748,7 +748,9 @@ parasitics was +969.1 ps for setup at WC and +48.0 ps for hold (the
 removal check from ``rst_n`` at BC). Its run was stopped 24 minutes into
 detailed routing, at 70% of the router's first pass with 1,869
 violations found so far, because the machine time ran out, so it has no
-routed result.
+routed result. ``pfc_enc`` (2,628 cells at bbe56f4) was started after
+it and stopped in global route for the same reason, after CTS had added
+126 hold buffers with a worst WC setup slack of +1,273.2 ps.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
@@ -763,10 +765,10 @@ are the next attempt. A run with 10 um halos on the final RTL was started
 and stopped after floorplan to free the machine for the CI run, so it has
 no result.
 
-``pfc_bist``, ``pfc_rmrx``, ``pfc_enc``, ``pfc_dout`` and ``pfc_regs``
-have not been placed and routed yet. ``pfc_rmrx`` is being reworked, and
-the others did not fit in the machine time left after ``pfc_tbl`` and
-``pfc_sched``, because two layout runs never share a machine and
+``pfc_bist``, ``pfc_rmrx``, ``pfc_dout`` and ``pfc_regs`` have not been
+placed and routed yet. ``pfc_rmrx`` is being reworked, and the others did
+not fit in the machine time left after ``pfc_tbl``, ``pfc_sched`` and
+``pfc_enc``, because two layout runs never share a machine and
 ``pfc_bist`` needs about 18 GB free. Every block is within the
 55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
 against 161,246 for the whole layout build, whose hierarchy is kept
@@ -840,7 +842,7 @@ Known issues
 Not run
 -------
 
-- Placement and routing of ``pfc_bist``, ``pfc_rmrx``, ``pfc_enc``,
+- Placement and routing of ``pfc_bist``, ``pfc_rmrx``,
   ``pfc_dout`` and ``pfc_regs`` (see Layout results for the blocks that
   were run).
 - ``make synth`` and ``make synth-layout`` on the final RTL. The last full

@@ -140,7 +140,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -101.0 ps and 30,780 cells (from -2,298.4 ps and 31,959 cells) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,402.6 ps after synthesis at e9ab2ef (2,920,195 standard cells, 2,658 macros, 1 h 04 min, 7.2 GB), all 30 worst endpoints on the LLR-input loop; not run on the final RTL | `make synth` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx` and `pfc_tbl` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,364.0 ps, worst hold +10.7 ps at WC; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4); `pfc_sched` stopped in detailed routing, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` not run | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx` and `pfc_tbl` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,364.0 ps, worst hold +10.7 ps at WC; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4); `pfc_sched` stopped in detailed routing and `pfc_enc` in global route, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist`, `pfc_rmrx`, `pfc_dout` and `pfc_regs` not run | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the netlist of 2c2a0fb; not run since | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | fails at cycle 1418 of `small_dec_active` on the netlist of 6cf154b (see known issues) | `make gate-scenario` |
 
@@ -210,15 +210,16 @@ These are open today. Each stays listed until it is fixed.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   `pfc_time`, `pfc_rmtx` and `pfc_tbl` are routed clean at both corners.
-  `pfc_sched` was stopped in detailed routing when machine time ran out and
-  has no routed result. `pfc_dec_core` failed twice: detailed placement left
-  8 resizer buffers without a site in pockets between macro halos, and with
-  a wider placement window the clock tree's own legalization left 5 clock
-  buffers without a site. A run with wider macro halos was stopped after
-  floorplan, unfinished. `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and
-  `pfc_regs` have not been run, `pfc_rmrx` because it is being reworked and
-  the others for want of machine time. A path that runs through two blocks
-  is timed only in the whole layout build after synthesis.
+  `pfc_sched` was stopped in detailed routing and `pfc_enc` in global route
+  when machine time ran out, and neither has a routed result. `pfc_dec_core`
+  failed twice: detailed placement left 8 resizer buffers without a site in
+  pockets between macro halos, and with a wider placement window the clock
+  tree's own legalization left 5 clock buffers without a site. A run with
+  wider macro halos was stopped after floorplan, unfinished. `pfc_bist`,
+  `pfc_rmrx`, `pfc_dout` and `pfc_regs` have not been run, `pfc_rmrx`
+  because it is being reworked and the others for want of machine time. A
+  path that runs through two blocks is timed only in the whole layout build
+  after synthesis.
 - `make gate-scenario` fails on the netlist of 6cf154b. At cycle 1410
   `dec_head_lost` goes X while the LLR window is empty and its unreset data
   flops are still X. Whether this is X pessimism of the netlist or a
