@@ -57,9 +57,11 @@ def run_one(row, work):
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
     args, limit = command(test, tree)
-    # The test runs in its own process group, so that a time-out also stops the simulators it started.
+    # The test runs in its own process group, so that a time-out also stops the simulators it started. It
+    # stays in the session of the run, because a session of its own gets its own scheduler group on
+    # kernels with autogroup, and the mutants would then take the CPU from the other CI targets.
     process = subprocess.Popen(args, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
+                               process_group=0)
     try:
         output, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:

@@ -141,8 +141,8 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 590 of 590 (100%) and branches 858 of 868 (98.8%) on the unit testbenches and the three small builds at 17ec947, before the LLR-input, decoder-core and storage merges; not measured on the final RTL or the default build | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 at 17ec947, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes; not measured on the final RTL | `make test coverage-report` |
 | CI run time | about half an hour | not measured in one run on the final commit. A run on 1a32a14 was stopped after 42 minutes, when one grouped compile unit of the default build had compiled for 28 minutes and the length-limit test had run for 28 minutes (its latency checker copied a queue on every step). Both are fixed. Run apart on the final commit: `make lint elab formal` passes in about 15 minutes; the rest is given in the rows above. The default build's slowest generated file still compiles for about 15 minutes with coverage, so CI is expected to take well over half an hour | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass at 3f07d2e, in 16 min 24 s with `JOBS=3` on builds that were already compiled; the latency checker checked 445 frame starts against their place, 922 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,815 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds at 1a387ca (28 min 21 s with `JOBS=3 BUILD_PARALLEL=1`, of which 28 min building on a shared machine); the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=1` |
+| Random regression | all pass | 200 of 200 seeds pass on the final RTL (e2455ac), in 10 min 13 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (e2455ac), in 11 min 50 s with `JOBS=3 BUILD_PARALLEL=2`, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +8.4 ps, 30,538 cells and 10 macros (the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
@@ -150,8 +150,8 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,402.6 ps after synthesis at e9ab2ef (2,920,195 standard cells, 2,658 macros, 1 h 04 min, 7.2 GB), all 30 worst endpoints on the LLR-input loop; not run on the final RTL | `make synth` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx` and `pfc_tbl` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,364.0 ps, worst hold +10.7 ps at WC; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4); `pfc_sched` stopped in detailed routing and `pfc_enc` in global route, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist`, `pfc_rmrx`, `pfc_dout` and `pfc_regs` not run | `make pnr BLOCK=...`, `make pnr-report` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the netlist of 2c2a0fb; not run since | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | fails at cycle 1418 of `small_dec_active` on the netlist of 6cf154b (see known issues) | `make gate-scenario` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (e2455ac); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
@@ -226,14 +226,9 @@ These are open today. Each stays listed until it is fixed.
   tree's own legalization left 5 clock buffers without a site. A run with
   wider macro halos was stopped after floorplan, unfinished. `pfc_bist`,
   `pfc_rmrx`, `pfc_dout` and `pfc_regs` have not been run, `pfc_rmrx`
-  because it is being reworked and the others for want of machine time. A
+  not since its rebuild, and the others for want of machine time. A
   path that runs through two blocks is timed only in the whole layout build
   after synthesis.
-- `make gate-scenario` fails on the netlist of 6cf154b. At cycle 1410
-  `dec_head_lost` goes X while the LLR window is empty and its unreset data
-  flops are still X. Whether this is X pessimism of the netlist or a
-  decision that reads window words beyond the count is not settled, and
-  the reworked LLR input has not been run at gate level.
 - NO_DESC misses the beats dropped for want of a descriptor in the two
   cycles before a decoder soft reset starts. This holds for a frame start
   with no descriptor on an idle input or right after a bound frame, for one
