@@ -449,6 +449,27 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
+On the final RTL (e2455ac), ``make synth-layout`` gives 133,521 standard
+cells and 146 macros (29,958 um2) and meets 333 MHz at WC with +994.5 ps
+and no failing endpoint. The worst path runs from the take flag of
+``pfc_rmrx_chain`` into the completion-queue backlog of ``pfc_sched``. The
+hold slack at BC before clock tree synthesis is -2.3 ps, as in every
+earlier run. The target took 13 min 5 s on a shared machine with a
+0.64 GB peak. By kept module below ``u_top``:
+
+=====================  ===========  =======
+Unit                   Cells        Macros
+=====================  ===========  =======
+``pfc_dproc`` 0        20,200       61
+``pfc_dproc`` 1        20,363       61
+``pfc_gng``            23,953       0
+``pfc_rmrx``           18,943       3
+``pfc_sched``          20,566       2
+``pfc_tbl``            4,137        16
+glue in ``pfc_top``    25,359       3
+total                  133,521      146
+=====================  ===========  =======
+
 Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
 The decoder core shell with its controller, the registers, encoder,
 packer, output, time line, the rest of ``pfc_rmrx`` and the test path
@@ -874,6 +895,17 @@ The testbench drives the netlist 0.5 ns after its own edge and clocks it
 0.1 ns late, so that the cycle numbers of the trace are those of the RTL
 testbench. Planned sink stalls (``sink.txt``) are not supported.
 
+On the netlist of the final RTL (e2455ac), both checks pass. ``make
+gate-reset`` finds every control output known in all 1,661 cycles after
+``rst_n`` is released (229 s), and LAT_DEC_PORT reads 94, which is L = 84
+at the layout build plus D_RX and D_OUT. ``s_axil_rdata`` has unknown bits
+in 402 cycles, which the check allows because it is a data output read
+only with RVALID. ``make gate-scenario`` runs ``small_dec_active`` to its
+end (2,670 cycles, no X) in 341 s, and the model checks its 266 coded
+beats, 218 decoded beats and their latencies. The LLR input now resets
+the control records its decision reads, which removed the X of the run
+below.
+
 On the netlist of 6cf154b (161,246 cells, 144 macros, built in 34 min 46 s
 under load), ``make gate-scenario`` builds in 226 s and fails after 504 s
 at cycle 1418 of about 2,700. Up to cycle 1417 its trace matches the RTL
@@ -890,23 +922,18 @@ was not run on this netlist.
 Known issues
 ------------
 
-- The full build at e9ab2ef misses 333 MHz by 2,402.6 ps after synthesis,
-  on the LLR-input loop from the window count of ``pfc_rmrx_buf`` through
-  the decision of ``pfc_rmrx_step`` (see Full build). The shorter loop now
-  on main brings the LLR input alone to -101.0 ps (``pfc_syn_rmrx``), so
-  it still misses, and the full build has not been run with it.
-- The layout build at 6cf154b misses 333 MHz by 935.2 ps after synthesis,
-  on the same loop. ``make synth-layout`` has not been run since the
-  shorter loop landed.
-- The LLR input is 30,780 cells at the layout configuration, against an
-  aim of 10,000. Its window shift of 64-bit halves takes most of them.
+- The LLR input alone misses 333 MHz by 70.2 ps at the layout
+  configuration (``pfc_syn_rmrx``, from the ``dec_head_valid`` input
+  through the tag compares into the window count), and it is 22,138 cells
+  there against an aim of 10,000. No path fails inside the whole layout
+  build. There the head valid comes from a register of ``pfc_sched``,
+  while the unit alone takes it from an input with the SDC's 600 ps input
+  delay.
 - Post-synthesis slack on the paths of 70 to 100 cells through
   ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
   moved by 315 ps.
 - The timing report of the default build needs about 12 GB.
-- ``make gate-scenario`` fails at cycle 1418 on an X from
-  ``dec_head_lost`` (see Gate level).
 - A path that runs through two layout blocks is timed only after
   synthesis, in the whole layout build (see Layout).
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
@@ -923,9 +950,5 @@ Not run
 - Placement and routing of ``pfc_bist``, ``pfc_rmrx``,
   ``pfc_dout`` and ``pfc_regs`` (see Layout results for the blocks that
   were run).
-- ``make synth`` and ``make synth-layout`` on the final RTL. The last full
-  build is at e9ab2ef and the last layout build at 6cf154b, both before the
-  shorter LLR-input loop, the hold-free RAM readers, the table copies in
-  tiles and the smaller noise generator.
 - ``syn/paths.sh`` on the netlist of e9ab2ef.
-- ``make gate-reset`` since the netlist of 2c2a0fb.
+- ``syn/paths.sh`` on the layout netlist of the final RTL.
