@@ -278,6 +278,15 @@ These are open today. Each stays listed until it is fixed.
   how many frame starts were left unchecked. A beat with a saturated wait
   is checked against its lower bound only, and a closing beat for its
   fields.
+- `make mutants` does not run the equivalence proofs. A surviving row
+  passes when `dv/mutants/equivalent.tsv` lists it, and each proof there is
+  run by hand with the command it names.
+- `rtl/pfc_pkg.sv` has no mutant rows, although `dv/mutants/draw.py
+  --missing` finds mutable lines in its functions (`dec_latency`,
+  `clog2_min1`).
+- Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
+  and each builds that bench again at `-Os`. They take most of the CPU of
+  `make mutants`.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
