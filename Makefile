@@ -74,7 +74,10 @@ PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_
 # at -O0, which takes about half the CPU of Verilator's -Os. The units that run
 # on further seeds, and the noise generator, whose bench also serves the SciPy
 # checks, run long enough to keep -Os.
-UNIT_OPT = $(if $(filter $(SEED_UNITS) pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0)
+# UNIT_OPT_ALL=-O0 builds every bench at -O0, which the mutant runs use,
+# because a mutant build is used for few runs.
+UNIT_OPT_ALL ?=
+UNIT_OPT = $(if $(UNIT_OPT_ALL),-MAKEFLAGS OPT_FAST=$(UNIT_OPT_ALL),$(if $(filter $(SEED_UNITS) pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0))
 
 # Scenarios of a unit testbench listed in dv/tests/known_issues.txt as
 # unit:<unit>:<scenario> are run on every seed and reported, and their errors

@@ -10,6 +10,7 @@ The run exits non-zero when a mutant survives that the table does not waive.
 """
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -22,6 +23,8 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
 EQUIVALENT = Path(__file__).with_name("equivalent.tsv")
 UNIT_TIMEOUT = 3600
+# Failure lines of the tests: a testbench or scenario, a lint error, a proof
+KILL_LINE = re.compile(r"^(FAIL |%Error|formal: .* failed$)", re.MULTILINE)
 TOP_TIMEOUT = 3600
 
 
@@ -29,7 +32,8 @@ def command(test, tree):
     """Command line and wall-clock limit of a row's test, run in the mutated tree."""
     words = test.split()
     if words[0] != "top":
-        return ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", *words], UNIT_TIMEOUT
+        return ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", "UNIT_OPT_ALL=-O0",
+                *words], UNIT_TIMEOUT
     flags = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(tree), "JOBS=1", "--eval",
                             "mutant-sim-flags: ; @echo $(SIM_FLAGS)", "mutant-sim-flags"],
                            capture_output=True, text=True, check=True).stdout.strip()
@@ -77,7 +81,7 @@ def run_one(row, work):
         return ident, "timeout"
     # Only a failure line of the test itself is a kill. Any other error of the
     # run (a make error, a missing file) is reported and counts as open.
-    if not any(line.startswith("FAIL ") for line in output.splitlines()):
+    if not KILL_LINE.search(output):
         (work / f"{ident}.log").write_text(output)
         return ident, "error"
     shutil.rmtree(tree, ignore_errors=True)
