@@ -285,8 +285,8 @@ These are open today. Each stays listed until it is fixed.
   --missing` finds mutable lines in its functions (`dec_latency`,
   `clog2_min1`).
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
-  and each builds that bench again at `-Os`. They take most of the CPU of
-  `make mutants`.
+  and each builds that bench again. Mutant builds are compiled at `-O0` to
+  keep this short.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
