@@ -280,6 +280,14 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 7.2 GB
      - ``make synth``
    * - ``pfc_top``
+     - main at e2455ac (LLR input rebuilt around the indexed half store)
+     - 2,184,653 (2,680)
+     - 740,781
+     - +319.7
+     - 1 h 47 min 14 s
+     - 5.8 GB
+     - ``make synth``
+   * - ``pfc_top``
      - main at 9695550 (shorter LLR-input loop, hold-free RAM readers,
        table copies and descriptor entries in tiles, smaller noise
        generator)
@@ -497,6 +505,14 @@ run with the flow's default memory guard.
 
 Full build
 ~~~~~~~~~~
+
+The default build on the final RTL (e2455ac) meets 333 MHz at WC after
+synthesis with +319.7 ps and no failing endpoint. It has 2,184,653
+standard cells and 2,680 macros, and the LLR input is 30,361 of them
+(84,361 before its rebuild). The worst path still runs from the window
+count of ``pfc_rmrx_buf`` into an event counter of ``pfc_regs``. The hold
+slack at BC before clock tree synthesis is -2.3 ps. Synthesis took
+1 h 47 min with a 5.8 GB peak on a heavily shared machine.
 
 The default build at 9695550 meets 333 MHz at WC after synthesis, with a
 worst setup slack of +159.9 ps and no failing endpoint. It has 2,215,665

@@ -147,7 +147,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +8.4 ps, 30,538 cells and 10 macros (the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -70.2 ps and 22,138 cells (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | -2,402.6 ps after synthesis at e9ab2ef (2,920,195 standard cells, 2,658 macros, 1 h 04 min, 7.2 GB), all 30 worst endpoints on the LLR-input loop; not run on the final RTL | `make synth` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis on the final RTL (e2455ac), 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +994.5 ps after synthesis on the final RTL (e2455ac), 133,521 standard cells and 146 macros | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx` and `pfc_tbl` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,364.0 ps, worst hold +10.7 ps at WC; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4); `pfc_sched` stopped in detailed routing and `pfc_enc` in global route, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist`, `pfc_rmrx`, `pfc_dout` and `pfc_regs` not run | `make pnr BLOCK=...`, `make pnr-report` |
