@@ -512,7 +512,12 @@ standard cells and 2,680 macros, and the LLR input is 30,361 of them
 (84,361 before its rebuild). The worst path still runs from the window
 count of ``pfc_rmrx_buf`` into an event counter of ``pfc_regs``. The hold
 slack at BC before clock tree synthesis is -2.3 ps. Synthesis took
-1 h 47 min with a 5.8 GB peak on a heavily shared machine.
+1 h 47 min with a 5.8 GB peak on a heavily shared machine. ``syn/paths.sh``
+with ``SLACK_MAX=600`` finds 91 endpoints within 600 ps of the clock, down
+from 3,803. They run from the LLR input into the event counters of
+``pfc_regs`` (11, worst +319.7 ps) and the completion-queue backlog of
+``pfc_sched`` (6, worst +424.9 ps), and from ``pfc_sched`` into the LLR
+input (74, worst +431.6 ps).
 
 The default build at 9695550 meets 333 MHz at WC after synthesis, with a
 worst setup slack of +159.9 ps and no failing endpoint. It has 2,215,665
