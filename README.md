@@ -136,11 +136,11 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | not run as one suite on the final commit. On the final RTL: the 1,1,16,8 build's 7 tests pass, the length-limit test included (622 s); on the merged RTL before the LLR-input rework, 35 of the 36 tests of the three small builds passed, the length-limit test running out of wall-clock time before its checker was fixed; the default build's scenarios passed one by one on the branches that changed them, not after the merge | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 104 rows on the final RTL, run in three parts: 92 killed, 5 proved equivalent (M79, M98 and M114 by eqy, M88 and M110 by a footprint tie check and eqy), 5 earlier proofs of equivalence and 2 waivers (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants` (`python3 dv/mutants/run.py --ids ...`), `python3 dv/mutants/prove_equivalent.py` with the options given in `dv/mutants/equivalent.tsv` |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 590 of 590 (100%) and branches 858 of 868 (98.8%) on the unit testbenches and the three small builds at 17ec947, before the LLR-input, decoder-core and storage merges; not measured on the final RTL or the default build | `make test coverage-report` |
-| Cover points of the test plan | all hit | 41 of 41 at 17ec947, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes; not measured on the final RTL | `make test coverage-report` |
-| CI run time | about half an hour | not measured in one run on the final commit. A run on 1a32a14 was stopped after 42 minutes, when one grouped compile unit of the default build had compiled for 28 minutes and the length-limit test had run for 28 minutes (its latency checker copied a queue on every step). Both are fixed. Run apart on the final commit: `make lint elab formal` passes in about 15 minutes; the rest is given in the rows above. The default build's slowest generated file still compiles for about 15 minutes with coverage, so CI is expected to take well over half an hour | `bash .ci/run` |
+| Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
+| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes | `make test coverage-report` |
+| CI run time | about half an hour | 35 min 37 s for one whole `bash .ci/run` on a clean clone of 5d83425 with an empty HOME and 8 cores, the last minutes of a full synthesis on the same machine; later commits change documents only | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (e2455ac), in 10 min 13 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (e2455ac), in 11 min 50 s with `JOBS=3 BUILD_PARALLEL=2`, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
@@ -209,14 +209,8 @@ These are open today. Each stays listed until it is fixed.
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
-- CI may still run over its half-hour aim, and a whole `.ci/run` has not
-  been timed since its targets run in groups. With split model functions
-  the default build's simulation compiles in about 650 CPU seconds with
-  coverage and no file takes more than 35. Most of the remaining CPU goes
-  to the mutants. Verilator flattens `tb_pfc_dec_core` into one root class,
-  so a one-line mutant changes nearly every generated file and ccache
-  serves 3 of its 61 compiles. Each of its 13 mutants is a full build. The
-  length-limit test simulates 16.8 million cycles, about 8 CPU minutes.
+- CI takes about 36 minutes on 8 cores, a little over its half-hour aim.
+  Below 8 cores its targets run one after another and take longer.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   `pfc_time`, `pfc_rmtx` and `pfc_tbl` are routed clean at both corners.
