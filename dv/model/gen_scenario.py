@@ -262,29 +262,35 @@ class LlrStream:
     idle cycles before its first beat, after a flush of the previous beat, "gap": a function
     giving extra idle cycles before each beat that starts with one of its halves, and "burst": beats
     back to back, and "llr": its own LLR function. Other beats leave no earlier than an encoder running one step per cycle would send
-    them.
+    them. A frame with "apart" is encoded as a fresh frame on an encoder of its own and leaves the running tag
+    alone, so that a frame with a stale tag does not move the phase of the chain around it.
     """
 
     def __init__(self, sc):
         self.sc = sc
         self.enc = pm.EncoderPath(sc.cfg)
+        self.apart = pm.EncoderPath(sc.cfg)
         self.fresh = True
         self.frames = []
 
     def add(self, frame, marker_rate=0.05):
         sc = self.sc
         cfg = sc.cfg
+        apart = frame.get("apart", False)
+        enc = self.apart if apart else self.enc
         frame.setdefault("tag", sc.tag)
-        sc.tag = (frame["tag"] + 1) & 0xFFFF
-        start = len(self.enc.halves)
-        self.enc.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
-                                    sc.slot_code[frame["slot"]], self.fresh, 0))
-        self.fresh = bool(frame["term"])
+        if not apart:
+            sc.tag = (frame["tag"] + 1) & 0xFFFF
+        start = len(enc.halves)
+        enc.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               sc.slot_code[frame["slot"]], self.fresh or apart, 0))
+        if not apart:
+            self.fresh = bool(frame["term"])
         for i in range(frame["length"]):
             marker = int(sc.rng.random() < marker_rate)
-            self.enc.info(0, sc.rng.getrandbits(32) & cfg.lane_mask, marker, int(i == frame["length"] - 1))
+            enc.info(0, sc.rng.getrandbits(32) & cfg.lane_mask, marker, int(i == frame["length"] - 1))
         frame["halves"] = [(h.data, h.sof, h.eof, h.mrk, h.tag if h.sof else 0, h.step)
-                           for h in self.enc.halves[start:]]
+                           for h in enc.halves[start:]]
         self.frames.append(frame)
         return frame
 
@@ -380,8 +386,9 @@ def host_time(sc):
     return 12 * sum(1 for line in sc.host if not line.startswith("#")) + 2000
 
 
-def preview(sc, stream, beats):
-    """Decoder model fed with the stream alone, to confirm that a scenario hits what it aims at."""
+def model_path(sc, stream, beats):
+    """Decoder model fed with the stream alone, before its decisions, and the most beats and frame starts that
+    the LLR buffer held at once."""
     cfg = sc.cfg
     dec = pm.DecoderPath(cfg)
     fresh = True
@@ -391,10 +398,21 @@ def preview(sc, stream, beats):
         dec.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
                                sc.slot_code[frame["slot"]], fresh, 0, cfg.num_proc, 1))
         fresh = bool(frame["term"])
+    starts = {}
+    peak = [0, 0]
     cycle = -1
     for gap, data, user, last in beats:
         cycle += 1 + gap
         dec.llr(cycle, data, user, last)
+        fields = pm.unpack_packed_user(user)
+        starts[cycle] = sum(fields["sof"][:1 if fields["partial"] else 2])
+        peak = [max(peak[0], dec._held(cycle + 1)), max(peak[1], sum(starts[beat] for beat, _ in dec.held))]
+    return dec, peak
+
+
+def preview(sc, stream, beats):
+    """Decoder model fed with the stream alone, to confirm that a scenario hits what it aims at."""
+    dec, _ = model_path(sc, stream, beats)
     dec.decide()
     counts = {}
     for when, counter, amount in dec.events:
@@ -1478,6 +1496,334 @@ def nodesc_behind(sc, line, trial, new_tag, reset_at, tag):
             reset_at(cycles[halves // 2] + offset)
 
 
+# DROP RUNS BEHIND LOST DESCRIPTORS
+def take_tag(sc):
+    tag = sc.tag
+    sc.tag = (tag + 1) & 0xFFFF
+    return tag
+
+
+def one_step_rates(code, halves):
+    """Rates at which a one-step frame of the code is `halves` halves long."""
+    return [rate for rate in range(4) if 1 + code.v_sent(rate, 0) == halves]
+
+
+def stale_frame(sc, closed, halves=None, length=1):
+    """A short continuous frame sent with no descriptor. Its tag is that of a descriptor already completed as
+    lost, from `closed`, or one far behind every tag of the scenario.
+
+    A stale frame never repeats the tag of a bound frame, because the testbench latency monitor pairs decoded
+    beats with the latest frame start of their tag.
+    """
+    rng = sc.rng
+    slot = rng.randrange(2)
+    code = sc.slot_code[slot]
+    rates = one_step_rates(code, halves) if halves else range(4)
+    tag = rng.choice(closed) if closed and rng.random() < 0.6 else 0x9000 + rng.randrange(0x6000)
+    return {"length": length, "slot": slot, "rate": rng.choice(rates), "term": 0, "fate": "nodesc",
+            "apart": True, "tag": tag}
+
+
+def lost_frames(sc, count, chain):
+    """Lost descriptors that close the open chain, if any, with the last one terminated."""
+    frames = []
+    for i in range(count):
+        slot = chain["slot"] if chain["open"] else sc.rng.randrange(2)
+        term = int(i == count - 1 or sc.rng.random() < 0.3)
+        frames.append({"length": sc.rng.randint(1, 6), "slot": slot, "rate": sc.rng.randrange(4), "term": term,
+                       "tag": take_tag(sc), "fate": "lost"})
+        chain.update(slot=slot, open=not term)
+    return frames
+
+
+def add_groups(sc, stream, groups, pause):
+    """Frames of every group, the first frame sent in a later group after `pause` idle cycles; returns the
+    cycle from which the first group's beats may start."""
+    for index, group in enumerate(groups):
+        sent = [frame for frame in group if frame.get("fate") != "lost"]
+        if index and sent:
+            sent[0]["pause"] = pause
+        for frame in group:
+            stream.add(frame)
+    return push_groups(sc, stream, groups)
+
+
+def trial_model(sc, groups, pause):
+    """Model of the stream of the groups, built on copies of their frames, so the scenario is left as it was."""
+    trial_sc = copy.copy(sc)
+    trial_sc.rng = random.Random(sc.seed)
+    trial_sc.llr = []
+    stream = LlrStream(trial_sc)
+    for index, group in enumerate(groups):
+        due = bool(index)
+        for frame in group:
+            frame = dict(frame)
+            if due and frame.get("fate") != "lost":
+                frame["pause"] = pause
+                due = False
+            stream.add(frame)
+    beats = stream.write(noisy(trial_sc, 0.6), 100)
+    return model_path(trial_sc, stream, beats)
+
+
+def reach(sc, text):
+    sc.comment(text)
+    print(f"{sc.name}: {text}")
+
+
+def dec_stale_lost(cfg, seed, name):
+    """Three lost descriptors ahead of a fresh two-step frame A and the next frame B of its chain, with three
+    one-step frames of stale tags sent between A and B, all back to back.
+
+    The stale frames have no descriptor and take no slot, so the first step of B takes the slot right after the
+    last step of A. Every group is built so that this step is in the buffer by then, which makes a slot spent
+    on the drop run show as wait and UNDERRUN. The groups vary the rates, the halves of the stale frames and
+    the half in which A starts.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    rng = sc.rng
+    chain = {"slot": 0, "open": False}
+    groups = []
+    pairs = []
+    closed = []
+    for index in range(6):
+        lost = lost_frames(sc, 3, chain)
+        slot = index % 2
+        code = sc.slot_code[slot]
+        group = list(lost)
+
+        # A in half 1 behind a stale one-half frame in every other group
+        lead = index % 2
+        if lead:
+            group.append(dict(stale_frame(sc, closed, 1), burst=True))
+        a = {"length": 2, "slot": slot, "rate": rng.randrange(4), "term": 0, "tag": take_tag(sc), "burst": True}
+        b = {"length": rng.randint(1, 10), "slot": slot, "rate": rng.randrange(4),
+             "term": int(index == 5 or rng.random() < 0.5), "tag": take_tag(sc), "burst": True}
+        chain.update(slot=slot, open=not b["term"])
+
+        # B's first step must complete by beat 5 of the group, that is within 12 halves
+        budget = 12 - lead - sum(1 + code.v_sent(a["rate"], i) for i in range(2)) - 1 - code.v_sent(b["rate"], 0)
+        stale = [1, 1, 1]
+        for i in rng.sample(range(3), 3):
+            if sum(stale) < budget and rng.random() < 0.6:
+                stale[i] = 2
+        group.append(a)
+        closed += [frame["tag"] for frame in lost]
+        group += [dict(stale_frame(sc, closed, halves), burst=True) for halves in stale]
+        group.append(b)
+        groups.append(group)
+        pairs.append((a["tag"], b["tag"]))
+
+    stream = LlrStream(sc)
+    start = add_groups(sc, stream, groups, cfg.dec_latency + 600)
+    beats = stream.write(noisy(sc, 0.6), start)
+    dec, _ = model_path(sc, stream, beats)
+    bound = {frame.desc.tag: frame for frame in dec.frames}
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    assert counts.get(pm.CNT_DEC_LOST) == 18 and not counts.get(pm.CNT_OVERRUN), counts
+    assert not dec.gaps, [step.frame.desc.tag for step in dec.gaps]
+    waits = []
+    for a_tag, b_tag in pairs:
+        last, first = bound[a_tag].steps[-1], bound[b_tag].steps[0]
+        assert len(bound[a_tag].steps) == 2 and first.slot == last.slot + 1, (a_tag, last.slot, first.slot)
+        assert first.arrival <= last.slot + 1, (b_tag, first.arrival, last.slot)
+        waits.append(first.slot - first.nominal)
+    dropped = sum(1 for frame in stream.frames if frame.get("fate") == "nodesc")
+    reach(sc, f"{counts[pm.CNT_DEC_LOST]} lost descriptors, {dropped} stale frames dropped in {len(dec.nodesc)} "
+              f"beats, B follows A in the next slot in {len(pairs)} groups with waits {waits}")
+    finish(sc)
+    sc.args[1] = "+MAX_CYCLES=100000"
+    return sc
+
+
+def stale_burst_groups(sc, chain):
+    rng = sc.rng
+    m = min(code.m for code in sc.slot_code)
+    closed = []
+    pending = []
+    groups = []
+    for index in range(6):
+        pacing = rng.choice(("packed", "packed", "packed", "line", "jitter"))
+
+        # Idle cycles come from the beat index alone, so a trial of the stream sees the same ones.
+        pace = {"packed": {"burst": True}, "line": {},
+                "jitter": {"gap": lambda beat, salt=index: random.Random(beat * 64 + salt).choice((0, 0, 0, 1, 2, 4))}
+                }[pacing]
+        group = []
+        count = rng.randint(5, sc.cfg.dec_desc_depth)
+        behind_lost = 0
+        for i in range(count):
+            slot = chain["slot"] if chain["open"] else rng.randrange(2)
+            term = int(rng.random() < 0.25 or (index == 5 and i == count - 1))
+            kind = rng.random()
+            length = rng.randint(1, 3) if kind < 0.6 else rng.randint(4, 9) if kind < 0.85 else rng.randint(m // 2, m)
+            frame = dict(pace, length=length, slot=slot, rate=rng.randrange(4), term=term, tag=take_tag(sc))
+            chain.update(slot=slot, open=not term)
+            lost = i < count - 1 and rng.random() < (0.6 if behind_lost else 0.4)
+            held = behind_lost
+            if lost:
+                frame["fate"] = "lost"
+                pending.append(frame["tag"])
+                behind_lost += 1
+            else:
+                closed += pending
+                pending = []
+                behind_lost = 0
+            group.append(frame)
+
+            # Most bursts follow a frame that lost descriptors hold back, and are kept short enough that the
+            # next frame can arrive while that frame's steps still wait.
+            if rng.random() < (0.2 if lost else 0.9 if held else 0.3):
+                if held:
+                    burst = [stale_frame(sc, closed, rng.choice((1, 1, 2))) for _ in range(rng.randint(1, 2 * held))]
+                else:
+                    burst = [stale_frame(sc, closed, length=rng.randint(1, 2)) for _ in range(rng.randint(1, 5))]
+                group += [dict(frame, **pace) for frame in burst]
+        groups.append(group)
+    return groups
+
+
+def stale_joins(frames, dec):
+    """Bound frames whose first step follows a drop run over stale frames with its beat already in, and the
+    longest such drop run."""
+    sent = [frame for frame in frames if frame.get("fate") != "lost"]
+    bound = {frame.desc.tag: frame for frame in dec.frames}
+    joins = 0
+    longest = 0
+    run = 0
+    for frame in sent:
+        if frame.get("fate") == "nodesc":
+            run += 1
+            continue
+        first = bound[frame["tag"]].steps[0]
+        previous = max((step.slot for other in dec.frames for step in other.steps if 0 <= step.slot < first.slot),
+                       default=None)
+        if run and previous is not None and first.arrival <= previous + 1:
+            joins += 1
+            longest = max(longest, run)
+        run = 0
+    return joins, longest
+
+
+def dec_stale_burst(cfg, seed, name):
+    """Random frames in groups, about a third of their descriptors lost, and bursts of one- and two-step frames
+    with stale tags, most of them behind a frame that lost descriptors hold back. A group is packed, sent at
+    line rate or sent with idle cycles. Draws that overrun the LLR buffer on the model, or that have fewer than
+    four first steps waiting when a drop run ends, are drawn again."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    pause = cfg.dec_latency + 600
+    first_tag = sc.tag
+    for _ in range(50):
+        sc.tag = first_tag
+        chain = {"slot": 0, "open": False}
+        groups = stale_burst_groups(sc, chain)
+        dec, _ = trial_model(sc, groups, pause)
+        frames = [frame for group in groups for frame in group]
+        if not any(counter == pm.CNT_OVERRUN for _, counter, _ in dec.events) and stale_joins(frames, dec)[0] >= 4:
+            break
+
+    stream = LlrStream(sc)
+    start = add_groups(sc, stream, groups, pause)
+    beats = stream.write(noisy(sc, 0.6), start)
+    dec, _ = model_path(sc, stream, beats)
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    lost = sum(1 for frame in stream.frames if frame.get("fate") == "lost")
+    dropped = sum(1 for frame in stream.frames if frame.get("fate") == "nodesc")
+    assert counts.get(pm.CNT_DEC_LOST) == lost and lost >= 6 and dropped >= 15, (counts, lost, dropped)
+    assert not counts.get(pm.CNT_OVERRUN), counts
+
+    joins, longest = stale_joins(stream.frames, dec)
+    assert joins >= 4, joins
+    reach(sc, f"{lost} lost descriptors, {dropped} stale frames dropped in {len(dec.nodesc)} beats, {joins} first "
+              f"steps in the buffer when a drop run ends (the longest run {longest} frames), "
+              f"{len(dec.gaps)} underruns")
+    finish(sc)
+    sc.args[1] = "+MAX_CYCLES=100000"
+    return sc
+
+
+def half_frame_group(sc, lost, chain, lead_length):
+    """Lost descriptors, a packed lead frame, then one-half frames with stale tags and one-step frames of the
+    chain, the latter towards the end."""
+    rng = sc.rng
+    slot = rng.randrange(2)
+    code = sc.slot_code[slot]
+    group = lost_frames(sc, lost, chain)
+    densest = min(range(4), key=lambda rate: bin(code.punct[rate]).count("1") / pm.RATE_PERIOD[rate])
+    lead = {"length": lead_length, "slot": slot, "rate": densest, "term": 0, "tag": take_tag(sc), "burst": True}
+    group.append(lead)
+    halves = ([1, 2] + [rng.choice((1, 1, 2)) for _ in range(5 - lost)])[:7 - lost]
+    rng.shuffle(halves)
+    chain.update(slot=slot, open=True)
+    closed = [frame["tag"] for frame in group if frame.get("fate") == "lost"]
+    stale = [dict(stale_frame(sc, closed, 1), burst=True) for _ in range(rng.randint(20, 28))]
+    tail = []
+    for count in halves:
+        tail += [dict(stale_frame(sc, closed, 1), burst=True) for _ in range(rng.randint(0, 2))]
+        rates = one_step_rates(code, count) or one_step_rates(code, 3 - count)
+        tail.append({"length": 1, "slot": slot, "rate": rng.choice(rates), "term": 0, "tag": take_tag(sc),
+                     "burst": True})
+    return group + stale + tail
+
+
+def dec_half_frames(cfg, seed, name):
+    """One-half and one-step frames back to back behind lost descriptors, with one-half frames of stale tags
+    ahead of and between them, so that the LLR buffer holds many frame starts.
+
+    A group fills the descriptor queue with 6 down to 2 lost descriptors, a lead frame and one-step frames. The
+    lead is packed at its densest rate, so it brings more steps than slots and the backlog grows. Its length is
+    the longest that leaves the buffer short of an overrun on the model. No more than seven lost descriptors
+    can stand ahead of a bound frame, because the queue holds eight and a taken descriptor may stay in the
+    queued count for D_RX cycles, too long for a push in time for the next bind.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    chain = {"slot": 0, "open": False}
+    groups = []
+    for lost in (6, 5, 4, 3, 2):
+        state = (sc.rng.getstate(), sc.tag, dict(chain))
+        for length in range(40, 0, -1):
+            sc.rng.setstate(state[0])
+            sc.tag = state[1]
+            chain = dict(state[2])
+            group = half_frame_group(sc, lost, chain, length)
+            dec, peak = trial_model(sc, [group], 0)
+            if peak[0] < cfg.llr_buf_depth and not any(counter == pm.CNT_OVERRUN for _, counter, _ in dec.events):
+                break
+        groups.append(group)
+    groups[-1][-1]["term"] = 1
+
+    stream = LlrStream(sc)
+    start = add_groups(sc, stream, groups, cfg.dec_latency + 600)
+    beats = stream.write(noisy(sc, 0.6), start)
+    dec, (_, peak) = model_path(sc, stream, beats)
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    lost = sum(1 for frame in stream.frames if frame.get("fate") == "lost")
+    sent = [frame for frame in stream.frames if frame.get("fate") not in ("lost", "nodesc")]
+    bound = {frame.desc.tag for frame in dec.frames}
+    assert counts.get(pm.CNT_DEC_LOST) == lost == 20 and not counts.get(pm.CNT_OVERRUN), counts
+    assert all(frame["tag"] in bound for frame in sent), "a sent frame did not bind"
+    one_half = sum(1 for frame in stream.frames if frame["length"] == 1 and len(frame["halves"]) == 1)
+    dropped = sum(1 for frame in stream.frames if frame.get("fate") == "nodesc")
+    assert peak >= 24, peak
+    reach(sc, f"{lost} lost descriptors, {len(sent)} frames bound, {one_half} one-half frames of which "
+              f"{dropped} stale, up to {peak} frame starts held in the LLR buffer")
+    finish(sc)
+    sc.args[1] = "+MAX_CYCLES=100000"
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -1706,6 +2052,12 @@ def build_list():
         ("lanes1_dec_nodesc_arrive", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 76, n, "arrive")),
         ("lanes1_dec_nodesc_open", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 77, n, "open")),
         ("lanes1_dec_nodesc_behind", lanes1, "dec", lambda n: dec_nodesc_reset(lanes1, 78, n, "behind")),
+        ("small_dec_stale_lost", SMALL, "dec", lambda n: dec_stale_lost(SMALL, 79, n)),
+        ("lanes1_dec_stale_lost", lanes1, "dec", lambda n: dec_stale_lost(lanes1, 80, n)),
+        ("small_dec_stale_burst", SMALL, "dec", lambda n: dec_stale_burst(SMALL, 81, n)),
+        ("lanes1_dec_stale_burst", lanes1, "dec", lambda n: dec_stale_burst(lanes1, 82, n)),
+        ("small_dec_half_frames", SMALL, "dec", lambda n: dec_half_frames(SMALL, 83, n)),
+        ("lanes1_dec_half_frames", lanes1, "dec", lambda n: dec_half_frames(lanes1, 84, n)),
     ] + sweep_list()
 
 
