@@ -959,7 +959,7 @@ def segmented(sc, stream, groups, pause):
     return push_groups(sc, stream, groups)
 
 
-def push_groups(sc, stream, groups):
+def push_groups(sc, stream, groups, clock=host_time):
     """Host side of segmented(): returns the cycle from which the first group's beats may start."""
     counts = [sum(1 for frame in group if frame.get("fate") != "nodesc") for group in groups]
     pushed = 0
@@ -973,7 +973,7 @@ def push_groups(sc, stream, groups):
         stream.push_descriptors(pushed, count)
         pushed += count
         if index == 0:
-            start = host_time(sc)
+            start = clock(sc)
     return start
 
 
@@ -1497,6 +1497,9 @@ def nodesc_behind(sc, line, trial, new_tag, reset_at, tag):
 
 
 # DROP RUNS BEHIND LOST DESCRIPTORS
+GROUP_PAUSE = 350  # beyond the decoder latency, for the host to pop two groups back and push the next
+
+
 def take_tag(sc):
     tag = sc.tag
     sc.tag = (tag + 1) & 0xFFFF
@@ -1536,6 +1539,11 @@ def lost_frames(sc, count, chain):
     return frames
 
 
+def host_time_close(sc):
+    """Cycle count for the host commands so far, at three cycles a write or read and a third more."""
+    return 4 * sum(1 for line in sc.host if not line.startswith("#")) + 200
+
+
 def add_groups(sc, stream, groups, pause):
     """Frames of every group, the first frame sent in a later group after `pause` idle cycles; returns the
     cycle from which the first group's beats may start."""
@@ -1545,7 +1553,7 @@ def add_groups(sc, stream, groups, pause):
             sent[0]["pause"] = pause
         for frame in group:
             stream.add(frame)
-    return push_groups(sc, stream, groups)
+    return push_groups(sc, stream, groups, host_time_close)
 
 
 def trial_model(sc, groups, pause):
@@ -1617,7 +1625,7 @@ def dec_stale_lost(cfg, seed, name):
         pairs.append((a["tag"], b["tag"]))
 
     stream = LlrStream(sc)
-    start = add_groups(sc, stream, groups, cfg.dec_latency + 600)
+    start = add_groups(sc, stream, groups, cfg.dec_latency + GROUP_PAUSE)
     beats = stream.write(noisy(sc, 0.6), start)
     dec, _ = model_path(sc, stream, beats)
     bound = {frame.desc.tag: frame for frame in dec.frames}
@@ -1717,7 +1725,7 @@ def dec_stale_burst(cfg, seed, name):
     sc = Scenario(name, cfg, seed, path="dec")
     sc.stamp()
     setup(sc)
-    pause = cfg.dec_latency + 600
+    pause = cfg.dec_latency + GROUP_PAUSE
     first_tag = sc.tag
     for _ in range(50):
         sc.tag = first_tag
@@ -1803,7 +1811,7 @@ def dec_half_frames(cfg, seed, name):
     groups[-1][-1]["term"] = 1
 
     stream = LlrStream(sc)
-    start = add_groups(sc, stream, groups, cfg.dec_latency + 600)
+    start = add_groups(sc, stream, groups, cfg.dec_latency + GROUP_PAUSE)
     beats = stream.write(noisy(sc, 0.6), start)
     dec, (_, peak) = model_path(sc, stream, beats)
     counts = {}
