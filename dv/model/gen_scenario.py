@@ -419,6 +419,8 @@ def preview(sc, stream, beats):
         counts[counter] = counts.get(counter, 0) + amount
     if dec.nodesc:
         counts[pm.CNT_NO_DESC] = len(dec.nodesc)
+    if dec.gaps:
+        counts[pm.CNT_UNDERRUN] = len(dec.gaps)
     stats = {frame.desc.tag: (frame.record.status, *dec.statistics(frame)) for frame in dec.frames}
     return counts, stats
 
