@@ -32,7 +32,7 @@ COVER_FILE = +verilator+coverage+file+coverage.dat
 
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 
-.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-banks formal-dproc formal-deep formal-queues synth synth-layout mutants clean
+.PHONY: all lint test elab unit unit-seeds unit-tests known-units py-tests top-tests coverage coverage-report sweep regress formal formal-banks formal-dproc formal-deep formal-queues synth synth-layout mutants mutant-proofs clean
 all: lint test elab
 
 # LINT
@@ -267,6 +267,16 @@ gate-scenario:
 # MUTANTS
 mutants:
 	@COVERAGE=0 $(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
+
+# Equivalence proofs of the surviving mutant rows (outside CI, about 13 minutes):
+# each command that dv/mutants/equivalent.tsv names, one after another. A proof
+# that fails or does not decide fails the target.
+mutant-proofs:
+	@fail=0; while IFS= read -r command; do \
+	  echo "mutant-proofs: $$command"; \
+	  eval "$$command --work $(abspath $(BUILD))/equivalent" > /dev/null 2>&1 || { echo "mutant-proofs: failed: $$command"; fail=1; }; \
+	done < <(tail -n +2 dv/mutants/equivalent.tsv | sed -e 's/.*proved by //' -e 's/ ([^()]*)$$//'); \
+	[ $$fail -eq 0 ] && echo "mutant-proofs: every proof passed"
 
 # COVERAGE
 # Line and branch coverage of rtl/ from the runs of the last make test, with
