@@ -43,6 +43,13 @@ module pfc_tb_latency #(
   localparam longint IDLE_MIN = 4 * longint'(CFG.llr_buf_depth) + 8;
   localparam int MAX_FRAMES = 64;
 
+  // Descriptor binding
+  localparam longint OPEN_AFTER = 4;  // a push at edge e is compared from slot e + 4
+  // A frame start is compared no later than the slot of its first step, and
+  // lost descriptors can hold that slot back by one slot each.
+  localparam longint COMPARE_LAG = IDLE_MIN + longint'(CFG.dec_desc_depth);
+  localparam int unsigned HALF_TAGS = 1 << (TAG_W - 1);
+
   localparam logic [15:0] CTRL_ADDR = 16'h010;
   localparam logic [15:0] DEC_DESC_LEN_ADDR = 16'h220;
   localparam logic [15:0] DEC_DESC_PUSH_ADDR = 16'h224;
@@ -58,6 +65,8 @@ module pfc_tb_latency #(
 
   typedef struct {
     int unsigned seq;  // order of acceptance
+    longint pushed;  // cycle of the edge at which the push took effect
+    logic [TAG_W-1:0] tag;
     logic [LEN_W-1:0] length;
     logic [1:0] rate;
     logic slot;
@@ -86,7 +95,8 @@ module pfc_tb_latency #(
   typedef struct {
     logic [TAG_W-1:0] tag;
     longint first_cycle;
-    bit known;  // descriptor and puncture pattern found
+    bit known;  // bound, whatever slot its comparisons take
+    bit unsure;  // bound or not depending on the slot of its comparisons
     bit anchored;  // fresh and after IDLE_MIN idle cycles, or first after a reset
     desc_rec_t desc;
     longint serial;  // key of the frame's markers in marked
@@ -100,6 +110,8 @@ module pfc_tb_latency #(
   // and makes a frame of 2^24 steps quadratic.
   bit marked[longint];
   longint frame_serial;
+  llr_frame_t frames[$];
+  longint retired_serial;  // frames before it can no longer be decoded
 
   initial frame_serial = 0;
 
@@ -124,7 +136,25 @@ module pfc_tb_latency #(
   logic [1:0][15:0] punct;
   int unsigned desc_count;
   bit last_term;  // previous accepted decoder descriptor was terminated
-  desc_rec_t desc_by_tag[logic [TAG_W-1:0]];
+
+  // DESCRIPTOR QUEUE
+  // The decoder input takes descriptors off the head in push order, so the
+  // queue is the accepted descriptors from the head on. A push close to a
+  // frame start can be seen or missed depending on the slot in which the
+  // start is compared, so the head is kept as the set of its possible
+  // sequence numbers, and a frame start whose outcome differs between them
+  // stays unsure.
+  typedef struct {
+    longint serial;
+    logic [TAG_W-1:0] tag;
+    longint first_cycle;
+  } reached_end_t;
+
+  desc_rec_t open_descs[$];
+  int unsigned queue_base;  // sequence number of open_descs[0]
+  bit heads[int unsigned];
+  reached_end_t reached_end[$];  // frame starts that ran out of pushed descriptors
+  int unsigned count_unsure_starts;
 
   // DECODER RECORDS
   // An overrun can drop beats in a frame's tail without any mark at decoded
@@ -153,13 +183,134 @@ module pfc_tb_latency #(
   logic b_busy;
   logic r_busy;
 
+  function automatic int unsigned tag_distance(logic [TAG_W-1:0] frame_tag,
+                                               logic [TAG_W-1:0] desc_tag);
+    logic [TAG_W-1:0] distance;
+    distance = frame_tag - desc_tag;
+    return int'(distance);
+  endfunction
+
+  task automatic queue_flush();
+    open_descs.delete();
+    queue_base = desc_count;
+    heads.delete();
+    heads[desc_count] = 1'b1;
+    reached_end.delete();
+  endtask
+
+  function automatic int frame_index(longint serial);
+    if (frames.size() == 0 || serial < frames[0].serial || serial > frames[$].serial) return -1;
+    return int'(serial - frames[0].serial);
+  endfunction
+
+  function automatic void merge_outcome(inout longint outcome, inout bit have_outcome,
+                                        inout bit agreed, input longint result);
+    if (have_outcome && outcome != result) agreed = 1'b0;
+    if (!have_outcome) outcome = result;
+    have_outcome = 1'b1;
+  endfunction
+
+  // Every possible head is walked with the rule of the input. A descriptor
+  // pushed too late for the earliest slot of its comparison adds the outcome
+  // of a miss, because a later slot would still see it.
+  task automatic bind_frame(inout llr_frame_t frame);
+    bit next_heads[int unsigned];
+    longint outcome;
+    bit have_outcome;
+    bit agreed;
+    bit at_end;
+    int unsigned lowest;
+    outcome = -1;
+    have_outcome = 1'b0;
+    agreed = 1'b1;
+    at_end = 1'b0;
+    while (reached_end.size() != 0 &&
+           reached_end[0].first_cycle + COMPARE_LAG < cycle + OPEN_AFTER) begin
+      void'(reached_end.pop_front());
+    end
+
+    foreach (heads[head]) begin
+      for (int unsigned k = 0;; k++) begin
+        int unsigned seq;
+        int unsigned distance;
+        desc_rec_t   desc;
+        seq = head + k;
+        if (seq >= desc_count) begin
+          merge_outcome(outcome, have_outcome, agreed, -1);
+          next_heads[seq] = 1'b1;
+          at_end = 1'b1;
+          break;
+        end
+        desc = open_descs[seq-queue_base];
+        distance = tag_distance(frame.tag, desc.tag);
+        if (distance >= HALF_TAGS ||
+            desc.pushed + OPEN_AFTER > frame.first_cycle - 1 + longint'(k)) begin
+          merge_outcome(outcome, have_outcome, agreed, -1);
+          next_heads[seq] = 1'b1;
+        end
+        if (distance >= HALF_TAGS) break;
+        if (distance == 0) begin
+          merge_outcome(outcome, have_outcome, agreed, longint'(seq));
+          next_heads[seq+1] = 1'b1;
+          break;
+        end
+      end
+    end
+
+    frame.known  = agreed && outcome >= 0;
+    frame.unsure = !agreed;
+    if (frame.known) begin
+      int index;
+      index = int'(outcome - longint'(queue_base));
+      frame.desc = open_descs[index];
+    end
+    if (frame.unsure) count_unsure_starts++;
+    if (at_end)
+      reached_end.push_back('{serial: frame.serial, tag: frame.tag,
+                            first_cycle: frame.first_cycle});
+    heads  = next_heads;
+
+    // Drop the descriptors behind every possible head
+    lowest = desc_count;
+    foreach (heads[head]) if (head < lowest) lowest = head;
+    while (queue_base < lowest) begin
+      void'(open_descs.pop_front());
+      queue_base++;
+    end
+  endtask
+
+  // A push can still reach a frame start that ran out of descriptors when
+  // that start waits for its slot. Such a start becomes unsure when the new
+  // descriptor would bind it or be lost on it.
+  task automatic late_push(desc_rec_t desc);
+    reached_end_t keep[$];
+    bit taken;
+    taken = 1'b0;
+    foreach (reached_end[i]) begin
+      int index;
+      int unsigned distance;
+      if (reached_end[i].first_cycle + COMPARE_LAG < desc.pushed + OPEN_AFTER) continue;
+      distance = tag_distance(reached_end[i].tag, desc.tag);
+      if (distance >= HALF_TAGS) continue;
+      taken = 1'b1;
+      index = frame_index(reached_end[i].serial);
+      if (index >= 0 && !frames[index].unsure) begin
+        frames[index].unsure = 1'b1;
+        count_unsure_starts++;
+      end
+      if (distance != 0) keep.push_back(reached_end[i]);
+    end
+    reached_end = keep;
+    if (taken) heads[desc.seq+1] = 1'b1;
+  endtask
+
   task automatic host_reset();
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
     dec_srst  = 1'b0;
     last_term = 1'b1;
-    desc_by_tag.delete();
+    queue_flush();
     head_seq = desc_count;
     head_read_w0 = 1'b0;
     head_read_w1 = 1'b0;
@@ -248,20 +399,27 @@ module pfc_tb_latency #(
       okay = s_axil_bresp == 2'd0;
       if (okay && address == CTRL_ADDR) begin
         dec_srst = write[1];
-        if (write[1]) last_term = 1'b1;
+        if (write[1]) begin
+          last_term = 1'b1;
+          queue_flush();
+          retired_serial = frame_serial;
+        end
       end
       if (okay && address == DEC_DESC_LEN_ADDR) dec_len = write[LEN_W-1:0];
       if (okay && address == DEC_DESC_PUSH_ADDR) begin
         desc_rec_t desc;
         desc.seq = desc_count;
+        desc.pushed = cycle;
+        desc.tag = write[31:16];
         desc.length = dec_len;
         desc.rate = write[2:1];
         desc.slot = write[0];
         desc.fresh = last_term;
         desc.term = write[3];
-        desc_by_tag[write[31:16]] = desc;
+        open_descs.push_back(desc);
         desc_count++;
         last_term = write[3];
+        late_push(desc);
       end
       if (okay && address == DEC_CMPL_POP_ADDR) record_pop();
       if (okay && address == TBL_ADDR_ADDR) begin
@@ -280,7 +438,6 @@ module pfc_tb_latency #(
   // Each frame start opens a record. The walk splits the halves into steps
   // with the bound descriptor's puncture pattern and keeps the place p(i)
   // and the marker of every step.
-  llr_frame_t frames[$];
   bit llr_in_frame;
   bit llr_after_reset;  // no frame start since the last reset
   int unsigned llr_step;
@@ -295,6 +452,7 @@ module pfc_tb_latency #(
 
   task automatic llr_reset();
     frames.delete();
+    retired_serial = frame_serial;
     llr_after_reset = 1'b1;
     llr_in_frame = 1'b0;
     last_llr_cycle = -IDLE_MIN - 1;
@@ -318,8 +476,7 @@ module pfc_tb_latency #(
           frame.places = 0;
           frame.markers = 0;
           frame_serial++;
-          frame.known = desc_by_tag.exists(frame.tag);
-          if (frame.known) frame.desc = desc_by_tag[frame.tag];
+          bind_frame(frame);
           frame.anchored = frame.known && (llr_after_reset ||
               (frame.desc.fresh && h == 0 && cycle - last_llr_cycle > IDLE_MIN));
           llr_after_reset = 1'b0;
@@ -360,6 +517,9 @@ module pfc_tb_latency #(
   bit dec_open;
   bit dec_known;
   int dec_frame;  // index into frames, -1 when not found
+  longint dec_serial;
+  longint last_dec_stall;
+  int unsigned count_unsure_frames;  // decoded frames whose frame start is not determined
   int unsigned dec_step;
   bit dec_first_known;  // false after a saturated first beat
   longint dec_first;
@@ -395,11 +555,30 @@ module pfc_tb_latency #(
   int unsigned count_unchecked;  // beats whose step has no known slot
   int unsigned count_markers;
 
-  function automatic int find_frame(logic [TAG_W-1:0] tag, longint offer);
-    for (int i = frames.size() - 1; i >= 0; i--) begin
-      if (frames[i].tag == tag && frames[i].first_cycle <= offer - LAT_DEC_PORT + 1) return i;
+  // Frames are decoded in the order they bind, so a decoded frame belongs to
+  // the oldest frame start not yet retired that bound a descriptor of its tag
+  // and has a complete step. That start is not determined when an unsure
+  // start comes first, or when a second candidate follows after a stall at
+  // decoded out, because an output overflow can drop a frame whole.
+  function automatic int find_frame(logic [TAG_W-1:0] tag, longint offer, output bit undecided);
+    int found;
+    found = -1;
+    undecided = 1'b0;
+    foreach (frames[i]) begin
+      if (frames[i].serial < retired_serial || frames[i].tag != tag) continue;
+      if (!frames[i].unsure && !(frames[i].known && frames[i].places != 0)) continue;
+      if (frames[i].first_cycle > offer - LAT_DEC_PORT + 1) break;
+      if (found >= 0) begin
+        undecided = last_dec_stall >= frames[found].first_cycle;
+        return undecided ? -1 : found;
+      end
+      if (frames[i].unsure) begin
+        undecided = 1'b1;
+        return -1;
+      end
+      found = i;
     end
-    return -1;
+    return found;
   endfunction
 
   task automatic end_frame(bit complete);
@@ -425,6 +604,12 @@ module pfc_tb_latency #(
     err = m_dec_tuser[2];
     sof = m_dec_tuser[1];
 
+    // Frames can leave the record list while decoded
+    if (dec_open && dec_known) begin
+      dec_frame = frame_index(dec_serial);
+      dec_known = dec_frame >= 0;
+    end
+
     // Closing beat
     if (wait_cycles == WAIT_CLOSING) begin
       check_closing  <= 1'b1;
@@ -443,11 +628,17 @@ module pfc_tb_latency #(
 
     // First step of a frame
     if (sof) begin
+      bit undecided;
       if (dec_open) prev_known = 1'b0;
-      dec_frame = find_frame(m_dec_tuser[30:15], cycle);
+      dec_frame = find_frame(m_dec_tuser[30:15], cycle, undecided);
       dec_known = dec_frame >= 0 && frames[dec_frame].known;
-      dec_open  = 1'b1;
-      dec_step  = 0;
+      if (undecided) count_unsure_frames++;
+      if (dec_known) begin
+        dec_serial = frames[dec_frame].serial;
+        retired_serial = dec_serial + 1;
+      end
+      dec_open = 1'b1;
+      dec_step = 0;
       count_frames++;
       if (dec_have_last && !saturated) begin
         check_order <= 1'b1;
@@ -526,6 +717,7 @@ module pfc_tb_latency #(
       b_busy <= 1'b0;
       r_busy <= 1'b0;
       beat_held <= 1'b0;
+      last_dec_stall = -1;
       dec_open = 1'b0;
       dec_have_last = 1'b0;
       prev_known = 1'b0;
@@ -549,6 +741,7 @@ module pfc_tb_latency #(
       check_closing <= 1'b0;
       host_cycle();
       llr_cycle();
+      if (m_dec_tvalid && !m_dec_tready) last_dec_stall = cycle;
       b_busy    <= s_axil_bvalid && !s_axil_bready;
       r_busy    <= s_axil_rvalid && !s_axil_rready;
       beat_held <= m_dec_tvalid && !m_dec_tready;
@@ -640,10 +833,10 @@ module pfc_tb_latency #(
   final begin
     count_link_unread += link_checks.size();
     $display(
-        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot",
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot (%0d decoded frames whose frame start is not determined, %0d frame starts whose binding depends on the slot of their comparison)",
         count_frames, count_anchored_frames, count_chained, count_link_checked, count_link_unread,
         count_link_hidden, count_steps, count_bounded, count_markers, count_closing,
-        count_unchecked);
+        count_unchecked, count_unsure_frames, count_unsure_starts);
   end
 
 endmodule
