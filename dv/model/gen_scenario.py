@@ -1516,9 +1516,6 @@ def one_step_rates(code, halves):
 def stale_frame(sc, closed, halves=None, length=1):
     """A short continuous frame sent with no descriptor. Its tag is that of a descriptor already completed as
     lost, from `closed`, or one far behind every tag of the scenario.
-
-    A stale frame never repeats the tag of a bound frame, because the testbench latency monitor pairs decoded
-    beats with the latest frame start of their tag.
     """
     rng = sc.rng
     slot = rng.randrange(2)
@@ -1834,6 +1831,95 @@ def dec_half_frames(cfg, seed, name):
     return sc
 
 
+# STALE FRAMES THAT REPEAT A BOUND TAG
+def repeat_frame(sc, tag, burst):
+    """A one- or two-step frame with no descriptor that carries the given tag."""
+    rng = sc.rng
+    frame = {"length": rng.randint(1, 2), "slot": rng.randrange(2), "rate": rng.randrange(4), "term": 0,
+             "fate": "nodesc", "apart": True, "tag": tag}
+    if burst:
+        frame["burst"] = True
+    return frame
+
+
+def stale_repeat_groups(sc):
+    """Groups of two bound frames A and B of one slot, with B's tag three behind A's, so that a frame with B's
+    tag sent while A's descriptor is at the head finds no descriptor. Frames with B's tag come before A, and
+    frames with the tags of A and B follow B while B is decoded. Frames with the tags of earlier groups go
+    between A and B."""
+    rng = sc.rng
+    groups = []
+    earlier = []
+    for index in range(8):
+        slot = index % 2
+        b_tag = sc.tag
+        a_tag = (b_tag + 3) & 0xFFFF
+        sc.tag = (b_tag + 8) & 0xFFFF
+        a = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4), "term": rng.randrange(2),
+             "tag": a_tag}
+        b = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4), "term": 1, "tag": b_tag}
+        group = [repeat_frame(sc, b_tag, False) for _ in range(rng.randint(1, 2))]
+        group.append(a)
+        if earlier and rng.random() < 0.6:
+            group.append(repeat_frame(sc, rng.choice(earlier), False))
+        group.append(b)
+        for i in range(rng.randint(2, 3)):
+            group.append(repeat_frame(sc, b_tag if i == 0 else rng.choice((a_tag, b_tag)), i == 0))
+        earlier += [a_tag, b_tag]
+        groups.append(group)
+    return groups
+
+
+def repeat_starts(beats, tags):
+    """Cycle of every frame start in the beats, on the model's cycle count, by tag."""
+    starts = {tag: [] for tag in tags}
+    cycle = -1
+    for gap, _, user, _ in beats:
+        cycle += 1 + gap
+        fields = pm.unpack_packed_user(user)
+        for h in range(1 if fields["partial"] else 2):
+            if fields["sof"][h] and fields["tag"][h] in starts:
+                starts[fields["tag"][h]].append(cycle)
+    return starts
+
+
+def dec_stale_repeat(cfg, seed, name):
+    """Frames with no descriptor that repeat the tag of a bound frame, before the bound frame while another
+    descriptor is at the head, and after it while it is decoded. The decoded beats of the bound frame must
+    be matched with its own frame start, not with a repeat."""
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    groups = stale_repeat_groups(sc)
+    stream = LlrStream(sc)
+    start = add_groups(sc, stream, groups, cfg.dec_latency + GROUP_PAUSE)
+    beats = stream.write(noisy(sc, 0.6), start)
+    dec, _ = model_path(sc, stream, beats)
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    bound = {frame.desc.tag: frame for frame in dec.frames}
+    sent = [frame for frame in stream.frames if frame.get("fate") != "nodesc"]
+    stale = [frame for frame in stream.frames if frame.get("fate") == "nodesc"]
+    assert all(frame["tag"] in bound for frame in sent), "a frame with a descriptor did not bind"
+    assert not counts.get(pm.CNT_DEC_LOST) and not counts.get(pm.CNT_OVERRUN), counts
+
+    # Repeats before the bound frame's start, and after it while its steps are still in the decoder
+    starts = repeat_starts(beats, bound)
+    before = after = 0
+    for tag, frame in bound.items():
+        first = frame.steps[0].arrival
+        decoded = frame.steps[-1].slot + cfg.dec_latency + pm.D_RX
+        before += sum(1 for cycle in starts[tag] if cycle < first)
+        after += sum(1 for cycle in starts[tag] if first < cycle <= decoded)
+    assert before >= 8 and after >= 8, (before, after)
+    reach(sc, f"{len(sent)} frames bound, {len(stale)} stale frames dropped in {len(dec.nodesc)} beats, "
+              f"{before} repeat a bound tag before its frame start and {after} after it while the frame is decoded")
+    finish(sc)
+    sc.args[1] = "+MAX_CYCLES=100000"
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -2068,6 +2154,8 @@ def build_list():
         ("lanes1_dec_stale_burst", lanes1, "dec", lambda n: dec_stale_burst(lanes1, 82, n)),
         ("small_dec_half_frames", SMALL, "dec", lambda n: dec_half_frames(SMALL, 83, n)),
         ("lanes1_dec_half_frames", lanes1, "dec", lambda n: dec_half_frames(lanes1, 84, n)),
+        ("small_dec_stale_repeat", SMALL, "dec", lambda n: dec_stale_repeat(SMALL, 85, n)),
+        ("lanes1_dec_stale_repeat", lanes1, "dec", lambda n: dec_stale_repeat(lanes1, 86, n)),
     ] + sweep_list()
 
 
