@@ -1845,19 +1845,30 @@ def repeat_frame(sc, tag, burst):
 def stale_repeat_groups(sc):
     """Groups of two bound frames A and B of one slot, with B's tag three behind A's, so that a frame with B's
     tag sent while A's descriptor is at the head finds no descriptor. Frames with B's tag come before A, and
-    frames with the tags of A and B follow B while B is decoded. Frames with the tags of earlier groups go
-    between A and B."""
+    frames with the tags of A and B follow B while B is decoded, the first of them packed right behind B.
+    Frames with the tags of earlier groups go between A and B.
+
+    In every other group A is terminated and B is a continuous one-half frame in half 0 of its beat, so that
+    B starts a chain and the first repeat after it starts in half 1 of the same beat. The next group's A
+    continues B's chain after the pause between groups. In the other groups B is a short terminated frame."""
     rng = sc.rng
     groups = []
     earlier = []
     for index in range(8):
-        slot = index % 2
+        slot = index // 2 % 2
+        code = sc.slot_code[slot]
         b_tag = sc.tag
         a_tag = (b_tag + 3) & 0xFFFF
         sc.tag = (b_tag + 8) & 0xFFFF
-        a = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4), "term": rng.randrange(2),
-             "tag": a_tag}
-        b = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4), "term": 1, "tag": b_tag}
+        one_half = one_step_rates(code, 1)
+        even = index % 2 == 0 and one_half
+        a = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4),
+             "term": 1 if even else rng.randrange(2), "tag": a_tag}
+        if even:
+            b = {"length": 1, "slot": slot, "rate": rng.choice(one_half), "term": 0, "pause": 0}
+        else:
+            b = {"length": rng.randint(2, 6), "slot": slot, "rate": rng.randrange(4), "term": 1}
+        b.update(tag=b_tag, burst=True)
         group = [repeat_frame(sc, b_tag, False) for _ in range(rng.randint(1, 2))]
         group.append(a)
         if earlier and rng.random() < 0.6:
@@ -1870,16 +1881,14 @@ def stale_repeat_groups(sc):
     return groups
 
 
-def repeat_starts(beats, tags):
-    """Cycle of every frame start in the beats, on the model's cycle count, by tag."""
-    starts = {tag: [] for tag in tags}
+def frame_starts(beats):
+    """Cycle of every frame start in the beats, in order, on the model's cycle count."""
+    starts = []
     cycle = -1
     for gap, _, user, _ in beats:
         cycle += 1 + gap
         fields = pm.unpack_packed_user(user)
-        for h in range(1 if fields["partial"] else 2):
-            if fields["sof"][h] and fields["tag"][h] in starts:
-                starts[fields["tag"][h]].append(cycle)
+        starts += [cycle for h in range(1 if fields["partial"] else 2) if fields["sof"][h]]
     return starts
 
 
@@ -1905,18 +1914,26 @@ def dec_stale_repeat(cfg, seed, name):
     assert not counts.get(pm.CNT_DEC_LOST) and not counts.get(pm.CNT_OVERRUN), counts
 
     # Repeats before the bound frame's start, and after it while its steps are still in the decoder
-    starts = repeat_starts(beats, bound)
-    before = after = 0
-    for tag, frame in bound.items():
-        first = frame.steps[0].arrival
-        decoded = frame.steps[-1].slot + cfg.dec_latency + pm.D_RX
-        before += sum(1 for cycle in starts[tag] if cycle < first)
-        after += sum(1 for cycle in starts[tag] if first < cycle <= decoded)
-    assert before >= 8 and after >= 8, (before, after)
+    starts = dict(zip(map(id, stream.frames), frame_starts(beats)))
+    before = after = close = 0
+    for frame in stale:
+        own = next((other for other in sent if other["tag"] == frame["tag"]), None)
+        if own is None:
+            continue
+        first = starts[id(own)]
+        decoded = bound[own["tag"]].steps[-1].slot + cfg.dec_latency + pm.D_RX
+        before += int(starts[id(frame)] < first)
+        after += int(first <= starts[id(frame)] <= decoded)
+        close += int(first <= starts[id(frame)] <= first + 1)
+    assert before >= 8 and after >= 8 and close >= 4, (before, after, close)
     reach(sc, f"{len(sent)} frames bound, {len(stale)} stale frames dropped in {len(dec.nodesc)} beats, "
-              f"{before} repeat a bound tag before its frame start and {after} after it while the frame is decoded")
+              f"{before} repeat a bound tag before its frame start and {after} after it while the frame is decoded, "
+              f"{close} of them in the beat of the frame's first step or the next one")
     finish(sc)
+
+    # Sink stalls make decoded beats wait, which widens the time in which a repeat follows a decoded frame start.
     sc.args[1] = "+MAX_CYCLES=100000"
+    sc.args += ["+SINK_READY_PCT=70", "+SINK_STALL_BURST=3"]
     return sc
 
 
