@@ -1931,7 +1931,8 @@ def dec_stale_repeat(cfg, seed, name):
               f"{close} of them in the beat of the frame's first step or the next one")
     finish(sc)
 
-    # Sink stalls make decoded beats wait, which widens the time in which a repeat follows a decoded frame start.
+    # Sink stalls delay decoded beats, so repeats several cycles behind a bound frame still come before its
+    # first decoded beat is offered.
     sc.args[1] = "+MAX_CYCLES=100000"
     sc.args += ["+SINK_READY_PCT=70", "+SINK_STALL_BURST=3"]
     return sc

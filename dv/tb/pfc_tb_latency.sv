@@ -211,8 +211,8 @@ module pfc_tb_latency #(
   endfunction
 
   // Every possible head is walked with the rule of the input. A descriptor
-  // pushed too late for the earliest slot of its comparison adds the outcome
-  // of a miss, because a later slot would still see it.
+  // pushed too late for the earliest slot of its comparison may be missed,
+  // so the walk adds that outcome and goes on as if it were seen.
   task automatic bind_frame(inout llr_frame_t frame);
     bit next_heads[int unsigned];
     longint outcome;
