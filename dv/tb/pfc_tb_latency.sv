@@ -97,6 +97,7 @@ module pfc_tb_latency #(
     longint first_cycle;
     bit known;  // bound, whatever slot its comparisons take
     bit unsure;  // bound or not depending on the slot of its comparisons
+    bit walked;  // split with desc, the one descriptor it can bind
     bit anchored;  // fresh and after IDLE_MIN idle cycles, or first after a reset
     desc_rec_t desc;
     longint serial;  // key of the frame's markers in marked
@@ -219,6 +220,7 @@ module pfc_tb_latency #(
     bit have_outcome;
     bit agreed;
     bit at_end;
+    bit bound_seqs[int unsigned];
     int unsigned lowest;
     outcome = -1;
     have_outcome = 1'b0;
@@ -251,6 +253,7 @@ module pfc_tb_latency #(
         if (distance >= HALF_TAGS) break;
         if (distance == 0) begin
           merge_outcome(outcome, have_outcome, agreed, longint'(seq));
+          bound_seqs[seq]   = 1'b1;
           next_heads[seq+1] = 1'b1;
           break;
         end
@@ -259,10 +262,11 @@ module pfc_tb_latency #(
 
     frame.known  = agreed && outcome >= 0;
     frame.unsure = !agreed;
-    if (frame.known) begin
-      int index;
-      index = int'(outcome - longint'(queue_base));
-      frame.desc = open_descs[index];
+    frame.walked = bound_seqs.size() == 1;
+    if (frame.walked) begin
+      int unsigned seq;
+      void'(bound_seqs.first(seq));
+      frame.desc = open_descs[seq-queue_base];
     end
     if (frame.unsure) count_unsure_starts++;
     if (at_end)
@@ -281,7 +285,8 @@ module pfc_tb_latency #(
 
   // A push can still reach a frame start that ran out of descriptors when
   // that start waits for its slot. Such a start becomes unsure when the new
-  // descriptor would bind it or be lost on it.
+  // descriptor would bind it or be lost on it. Its halves have passed, so it
+  // cannot be walked with the new descriptor.
   task automatic late_push(desc_rec_t desc);
     reached_end_t keep[$];
     bit taken;
@@ -298,6 +303,7 @@ module pfc_tb_latency #(
         frames[index].unsure = 1'b1;
         count_unsure_starts++;
       end
+      if (index >= 0 && distance == 0) frames[index].walked = 1'b0;
       if (distance != 0) keep.push_back(reached_end[i]);
     end
     reached_end = keep;
@@ -477,7 +483,7 @@ module pfc_tb_latency #(
           frame.markers = 0;
           frame_serial++;
           bind_frame(frame);
-          frame.anchored = frame.known && (llr_after_reset ||
+          frame.anchored = frame.walked && (llr_after_reset ||
               (frame.desc.fresh && h == 0 && cycle - last_llr_cycle > IDLE_MIN));
           llr_after_reset = 1'b0;
           frames.push_back(frame);
@@ -486,7 +492,7 @@ module pfc_tb_latency #(
           llr_step = 0;
           llr_half = 0;
         end
-        if (llr_in_frame && frames[$].known) begin
+        if (llr_in_frame && frames[$].walked) begin
           llr_frame_t current;
           current = frames[$];
           if (llr_half == 0) begin
@@ -556,29 +562,33 @@ module pfc_tb_latency #(
   int unsigned count_markers;
 
   // Frames are decoded in the order they bind, so a decoded frame belongs to
-  // the oldest frame start not yet retired that bound a descriptor of its tag
-  // and has a complete step. That start is not determined when an unsure
-  // start comes first, or when a second candidate follows after a stall at
-  // decoded out, because an output overflow can drop a frame whole.
+  // the oldest frame start not yet retired that can have bound a descriptor
+  // of its tag and has a complete step. An unsure start is taken only when
+  // no other start of the tag follows it and it can bind one descriptor
+  // only. A bound start is not taken when another start of the tag follows
+  // a stall at decoded out, because an output overflow can drop a frame
+  // whole.
   function automatic int find_frame(logic [TAG_W-1:0] tag, longint offer, output bit undecided);
     int found;
-    found = -1;
-    undecided = 1'b0;
+    bit second;
+    found  = -1;
+    second = 1'b0;
     foreach (frames[i]) begin
       if (frames[i].serial < retired_serial || frames[i].tag != tag) continue;
       if (!frames[i].unsure && !(frames[i].known && frames[i].places != 0)) continue;
       if (frames[i].first_cycle > offer - LAT_DEC_PORT + 1) break;
       if (found >= 0) begin
-        undecided = last_dec_stall >= frames[found].first_cycle;
-        return undecided ? -1 : found;
-      end
-      if (frames[i].unsure) begin
-        undecided = 1'b1;
-        return -1;
+        second = 1'b1;
+        break;
       end
       found = i;
     end
-    return found;
+    undecided = 1'b0;
+    if (found < 0) return -1;
+    if (frames[found].unsure)
+      undecided = second || !frames[found].walked || frames[found].places == 0;
+    else undecided = second && last_dec_stall >= frames[found].first_cycle;
+    return undecided ? -1 : found;
   endfunction
 
   task automatic end_frame(bit complete);
@@ -631,7 +641,7 @@ module pfc_tb_latency #(
       bit undecided;
       if (dec_open) prev_known = 1'b0;
       dec_frame = find_frame(m_dec_tuser[30:15], cycle, undecided);
-      dec_known = dec_frame >= 0 && frames[dec_frame].known;
+      dec_known = dec_frame >= 0;
       if (undecided) count_unsure_frames++;
       if (dec_known) begin
         dec_serial = frames[dec_frame].serial;
