@@ -124,84 +124,85 @@ module pfc_rmrx_buf #(
   end
 
   // BUFFER AND WINDOW SIGNALS
-  logic       [  RAM_DEPTH-1:0] buf_cut_q;  // per buffer word, set after the write
-  logic                         read_cut_q;
-  logic       [  RAM_PTR_W-1:0] buf_wr_q;
-  logic       [  RAM_PTR_W-1:0] buf_rd_q;
-  logic       [RAM_LEVEL_W-1:0] buf_level_q;
-  logic                         buf_write;
-  logic                         ram_write;
-  logic                         buf_read;
-  beat_ctrl_t                   buf_rdata;
-  beat_ctrl_t                   write_ctrl;
-  logic       [    INDEX_W-1:0] half_wr_q;
-  beat_ctrl_t                   read_ctrl;
-  logic                         read_pending_q;
-  logic                         bypass;
-  half_t                        window_next                                          [  WINDOW];
-  logic       [            2:0] append_count;
-  half_t                        append_half                                          [       4];
-  half_t                        read_half                                            [       2];
-  half_t                        bypass_half                                          [       2];
-  logic       [            1:0] read_count;
-  logic       [            1:0] bypass_count;
-  logic       [      WIN_W+1:0] window_need;
+  logic [RAM_DEPTH-1:0] buf_cut_q;  // per buffer word, set after the write
+  logic read_cut_q;
+  logic [RAM_PTR_W-1:0] buf_wr_q;
+  logic [RAM_PTR_W-1:0] buf_rd_q;
+  logic [RAM_LEVEL_W-1:0] buf_level_q;
+  logic buf_write;
+  logic ram_write;
+  logic buf_read;
+  beat_ctrl_t buf_rdata;
+  beat_ctrl_t write_ctrl;
+  logic [INDEX_W-1:0] half_wr_q;
+  beat_ctrl_t read_ctrl;
+  logic read_pending_q;
+  logic bypass;
+  half_t window_next[WINDOW];
+  logic [WIN_W-1:0] count_base;  // held halves after consume, with the read ones
+  half_t append_half[4];
+  half_t read_half[2];
+  half_t bypass_half[2];
+  logic [1:0] read_count;
+  logic [1:0] bypass_size;
+  logic [WIN_W+1:0] window_need;
 
   // OCCUPANCY
   // A beat is held until all its halves are consumed, and a step is consumed
   // three cycles after its slot. The drop decision for a beat taken in cycle
   // c is made in cycle c + 2 against the accepted beats before it less those
   // consumed by the end of that cycle, which are the beats held in cycle c.
-  logic       [    COUNT_W-1:0] accepted_q;
-  logic       [    COUNT_W-1:0] finished_q;
-  logic       [    COUNT_W-1:0] finished_next;
-  logic       [    COUNT_W-1:0] held_before;  // before this cycle's consume
-  logic       [      WIN_W-1:0] finished_now;
-  logic                         decide;
-  logic                         dead_q;  // a beat was dropped, no frame start since
-  logic                         arrive_sof;
-  logic                         accept;
-  logic       [  RAM_PTR_W-1:0] prev_idx_q;  // buffer word of the last accepted beat
-  logic                         prev_unread_q;  // it is still in the buffer
-  logic                         prev_pending_q;  // it is being read into the window
-  logic                         cut_ram;
-  logic                         cut_read;
-  logic                         cut_pending;
-  logic                         cut_window;
-
-  // The beats that each consume count would finish, and whether the buffer
-  // would then still be full, are worked out on the registered window, so
-  // that consume only selects among them.
-  logic       [      WIN_W-1:0] finished_at                                          [WINDOW+1];
-  logic                         full_at                                              [WINDOW+1];
+  logic [COUNT_W-1:0] accepted_q;
+  logic [COUNT_W-1:0] finished_q;
+  logic [COUNT_W-1:0] finished_next;
+  logic [COUNT_W-1:0] held_before;  // before this cycle's consume
+  logic [WIN_W-1:0] finished_now;
+  logic decide;
+  logic dead_q;  // a beat was dropped, no frame start since
+  logic arrive_sof;
+  logic accept;
+  logic [RAM_PTR_W-1:0] prev_idx_q;  // buffer word of the last accepted beat
+  logic prev_unread_q;  // it is still in the buffer
+  logic prev_pending_q;  // it is being read into the window
+  logic cut_ram;
+  logic cut_read;
+  logic cut_line;  // the last accepted beat is in the window or arriving
+  logic full;
+  logic frees_oldest;
+  logic [WIN_W-1:0] finished_at[WINDOW+1];
 
   always_comb begin
     finished_at[0] = '0;
     for (int i = 0; i < WINDOW; i++) begin
       finished_at[i+1] = finished_at[i] + WIN_W'(window_q[i].beat_last);
     end
-    for (int i = 0; i <= WINDOW; i++) begin
-      full_at[i] = (held_before - COUNT_W'(finished_at[i])) >= COUNT_W'(BUF_DEPTH);
-    end
   end
 
   assign held_before = accepted_q - finished_q;
   assign finished_now = finished_at[consume];
   assign finished_next = finished_q + COUNT_W'(finished_now);
+
   // Beats after a dropped one are discarded here up to the next frame start,
   // so that they are never held and never count as OVERRUN.
   assign arrive_sof = arrive_q[1].ctrl.user.sof[0] ||
       (arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial);
   assign decide = arrive_valid_q[1] && !srst && (!dead_q || arrive_sof);
-  assign drop_beat = decide && full_at[consume];
+
+  // OVERRUN DECISION
+  // The buffer never holds more than BUF_DEPTH beats, so a full buffer takes
+  // the beat exactly when this cycle's consume frees its oldest beat. That
+  // beat ends in window entry 0 or 1, so consume is compared with 1 or 2
+  // only, and the full flag comes from registers.
+  assign full = held_before >= COUNT_W'(BUF_DEPTH);
+  assign frees_oldest = window_q[0].beat_last ? (consume != '0) : (consume > WIN_W'(1));
+  assign drop_beat = decide && full && !frees_oldest;
   assign accept = decide && !drop_beat;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
   assign cut_read = drop_beat && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
   assign cut_ram = drop_beat && prev_unread_q && !cut_read;
-  assign cut_pending = drop_beat && prev_pending_q;
-  assign cut_window = drop_beat && !prev_unread_q && !prev_pending_q;
+  assign cut_line = drop_beat && !prev_unread_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,14 +363,14 @@ module pfc_rmrx_buf #(
   end
 
   // UNPACK WINDOW
-  function automatic half_t make_half(input beat_ctrl_t ctrl, input logic cut, input logic second,
+  function automatic half_t make_half(input beat_ctrl_t ctrl, input logic second,
                                       input logic entered);
     half_t half;
     half.index = ctrl.index + INDEX_W'(second);
     half.sof = ctrl.user.sof[second];
     half.eof = ctrl.user.eof[second];
     half.tag = second ? ctrl.user.tag1 : ctrl.user.tag0;
-    half.cut = (ctrl.cut || cut) && (second || ctrl.user.partial);
+    half.cut = ctrl.cut && (second || ctrl.user.partial);
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
     half.entered = entered;
@@ -378,12 +379,11 @@ module pfc_rmrx_buf #(
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(read_ctrl, cut_pending, k[0], 1'b0);
-      bypass_half[k] = make_half(write_ctrl, 1'b0, k[0], 1'b1);
+      read_half[k]   = make_half(read_ctrl, k[0], 1'b0);
+      bypass_half[k] = make_half(write_ctrl, k[0], 1'b1);
     end
     read_count = !read_pending_q ? 2'd0 : read_ctrl.user.partial ? 2'd1 : 2'd2;
-    bypass_count = !bypass ? 2'd0 : arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
-    append_count = 3'(read_count) + 3'(bypass_count);
+    bypass_size = arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
     // Read halves first, then bypass halves
     append_half[0] = (read_count != 2'd0) ? read_half[0] : bypass_half[0];
     append_half[1] = (read_count == 2'd2) ? read_half[1] :
@@ -405,29 +405,33 @@ module pfc_rmrx_buf #(
   // WINDOW SHIFT
   // The appended halves are placed behind the held ones on the registered
   // count, and the joined line is shifted by the consume count in a
-  // logarithmic shifter, so that consume passes only the shift stages.
+  // logarithmic shifter, so that consume passes only the shift stages. The
+  // drop decision stays out of the line. A bypass beat is placed before it
+  // is decided and only counted when kept, and the cut of a drop is set
+  // after the shifter on the marked entry.
   localparam int unsigned LINE = WINDOW + 4;
   localparam int unsigned SHIFT_STAGES = $clog2(WINDOW + 1);
 
   typedef struct packed {
     half_t half;
-    logic  last_held;  // the last held half, which a dropped beat cuts
+    logic  last_kept;  // last half of the last accepted beat
   } entry_t;
 
   entry_t line[SHIFT_STAGES+1][LINE];
 
   always_comb begin
     for (int i = 0; i < LINE; i++) begin
-      line[0][i] = '{half: append_half[0], last_held: 1'b0};
+      line[0][i] = '{half: append_half[0], last_kept: 1'b0};
       if (i < WINDOW && i < int'(window_count_q)) begin
         line[0][i].half = window_compare[i];
-        line[0][i].last_held = (i + 1 == int'(window_count_q));
+        line[0][i].last_kept = !prev_pending_q && (i + 1 == int'(window_count_q));
       end else begin
         for (int k = 0; k < 4; k++) begin
           if (i == int'(window_count_q) + k) begin
             line[0][i].half = append_half[k];
           end
         end
+        line[0][i].last_kept = prev_pending_q && (i + 1 == int'(window_count_q) + int'(read_count));
       end
     end
     for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
@@ -440,11 +444,13 @@ module pfc_rmrx_buf #(
     end
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_next[slot] = line[SHIFT_STAGES][slot].half;
-      if (cut_window && line[SHIFT_STAGES][slot].last_held) begin
+      if (cut_line && line[SHIFT_STAGES][slot].last_kept) begin
         window_next[slot].cut = 1'b1;
       end
     end
   end
+
+  assign count_base = window_count_q - WIN_W'(consume) + WIN_W'(read_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,7 +458,7 @@ module pfc_rmrx_buf #(
     end else if (srst) begin
       window_count_q <= '0;
     end else begin
-      window_count_q <= window_count_q - WIN_W'(consume) + WIN_W'(append_count);
+      window_count_q <= bypass ? count_base + WIN_W'(bypass_size) : count_base;
     end
   end
 
@@ -479,8 +485,23 @@ module pfc_rmrx_buf #(
   else $error("pfc_rmrx_buf: write into a full LLR buffer");
 
   a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_window |-> window_count_q > WIN_W'(consume))
+  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !prev_pending_q |->
+      window_count_q > WIN_W'(consume))
   else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_before <= COUNT_W'(BUF_DEPTH))
+  else $error("pfc_rmrx_buf: more beats held than the buffer depth");
+
+  a_oldest_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) window_count_q > WIN_W'(1) |->
+      window_q[0].beat_last || window_q[1].beat_last)
+  else $error("pfc_rmrx_buf: oldest beat does not end in the first two window entries");
+
+  a_overrun_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |->
+      drop_beat == ((held_before - COUNT_W'(finished_now)) >= COUNT_W'(BUF_DEPTH)))
+  else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
