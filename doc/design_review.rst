@@ -370,8 +370,10 @@ yet, and their tests run against the window design that remains.
        release drops a beat that arrives while the step in the slot before
        frees the oldest of a full buffer, which the specification keeps.
      - minor
-     - The overrun outcomes stay worked out in advance on the registered
-       window for each possible release, so the capacity is unchanged.
+     - The rule is kept. A full buffer, known from registered counts,
+       keeps the beat only when this cycle's consume reaches the end of
+       its oldest beat (window entry 0 or 1), so the capacity is
+       unchanged and the drop reaches no input of the window shift.
      - tb_pfc_rmrx (``capacity_paced``, ``capacity_packed``), which fail
        unless a beat is kept at the capacity edge
    * - DR-27

@@ -324,10 +324,19 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - as above
    * - ``pfc_syn_rmrx``
      - need-v bits, period lengths and end predicates registered a cycle
-       ahead (final RTL)
+       ahead
      - 22,138 (3)
      -
      - -70.2
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - overrun decision off the loop, full flag from registered counts
+       (final RTL)
+     - 22,275 (3)
+     -
+     - +80.1
      -
      -
      - as above

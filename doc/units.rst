@@ -125,14 +125,24 @@ pfc_rmrx to pfc_dec_core and pfc_time
   everything that the consume count only selects: the frame starts that
   can end a drop run from each of the four possible start halves (one-hot,
   so a drop run is a lookup), the beats that each consume count would
-  finish and whether the buffer would then still be full, and the NO_DESC
-  count of every half as if it were dropped. The NO_DESC count itself is
-  taken one cycle later from a registered copy of the window flags and the
-  dropped ranges, because the ranges settle late in the cycle. A half that
-  came through the bypass in the last cycle carries a flag, which replaces
-  the slot-age compare of a run start. The window is shifted by a
-  five-stage logarithmic shifter, with the appended halves placed on the
-  registered count.
+  finish, and the NO_DESC count of every half as if it were dropped. The
+  NO_DESC count itself is taken one cycle later from a registered copy of
+  the window flags and the dropped ranges, because the ranges settle late
+  in the cycle. A half that came through the bypass in the last cycle
+  carries a flag, which replaces the slot-age compare of a run start. The
+  window is shifted by a five-stage logarithmic shifter, with the appended
+  halves placed on the registered count.
+
+  The overrun decision is kept off the loop. The buffer never holds more
+  than ``llr_buf_depth`` beats, so a beat that finds it full is kept only
+  when this cycle's consume reaches the end of the oldest beat, which is
+  window entry 0 or 1. The full flag comes from registered counts, and
+  consume is only compared with 1 or 2. The drop reaches registers, the
+  window count and the cut flag behind the shifter, but no input of the
+  shifter. The halves of a beat that may bypass the buffer are placed
+  before its decision and counted only if it is kept, and the cut of a
+  drop is set after the shift on the entry marked as the last half of the
+  last kept beat.
 
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,
