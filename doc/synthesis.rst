@@ -828,8 +828,11 @@ Layout results
 
 Cells are standard cells after synthesis, with macros apart. They are
 from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
-except for ``pfc_tbl``, ``pfc_sched`` and ``pfc_enc``, whose counts are from their
-runs on bbe56f4 (the RTL of 9695550). The routed figures are from
+except for ``pfc_tbl`` and ``pfc_sched``, whose counts are from their
+runs on bbe56f4 (the RTL of 9695550), and ``pfc_enc``, ``pfc_dout`` and
+``pfc_regs``, whose counts and routed figures are from their runs on
+378a330 (the RTL of e2455ac, which is also the RTL of these units in the
+final build). The routed figures are from
 ``make pnr BLOCK=<block>``, read by ``make pnr-report``. Slack is the
 worst over every path of the block at each corner after route, with the
 parasitics extracted by the flow. Area is the design area of the final
@@ -846,11 +849,11 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ``pfc_rmrx``      28,567  1       not run
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
 ``pfc_sched``     20,324  2       stopped
-``pfc_enc``       2,628   0       stopped
+``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
 ``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0             34%    29 min    2.4 GB
-``pfc_dout``      5,678   1       not run
+``pfc_dout``      5,446   1       +2,118.2  +31.9    +2,288.2  +26.6    0    1,122    33%    28 min    3.4 GB
 ``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0             33%    25 min    2.6 GB
-``pfc_regs``      7,732   0       not run
+``pfc_regs``      7,634   0       +1,929.0  +38.3    +2,195.6  +40.0    0    1,149    35%    29 min    4.2 GB
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 
 Slack is in picoseconds and area in square micrometres. The area of
@@ -871,15 +874,20 @@ fakeregfile_32x46 tile whose outputs run straight to block ports, stayed
 from the fifth router iteration to the fortieth and were cleared in the
 41st.
 
+``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` ran through in one pass each,
+one after another, on a machine that also ran four or five simulation
+builds (load average about 11 on 8 cores). CTS added 126, 410 and 255 hold
+buffers. As in the other blocks, the worst WC setup and hold paths are the
+recovery and removal checks from ``rst_n``.
+
 ``pfc_sched`` went through floorplan, placement, CTS (2,118 hold
 buffers) and global route, where its worst slack with estimated
 parasitics was +969.1 ps for setup at WC and +48.0 ps for hold (the
 removal check from ``rst_n`` at BC). Its run was stopped 24 minutes into
 detailed routing, at 70% of the router's first pass with 1,869
 violations found so far, because the machine time ran out, so it has no
-routed result. ``pfc_enc`` (2,628 cells at bbe56f4) was started after
-it and stopped in global route for the same reason, after CTS had added
-126 hold buffers with a worst WC setup slack of +1,273.2 ps.
+routed result. ``pfc_enc`` was started after it and stopped in global
+route for the same reason, and was later routed in full as above.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
@@ -889,15 +897,14 @@ default window of 500 sites and 100 rows cannot leave, so ``config.mk``
 now widens the window (``DETAIL_PLACEMENT_ARGS``). The second run, resumed
 from the resized placement with that window, placed every cell, but the
 legalization inside CTS, which takes no arguments, left 5 clock buffers
-without a site (``4_1_cts``). Wider macro halos, which close the pockets,
-are the next attempt. A run with 10 um halos on the final RTL was started
-and stopped after floorplan to free the machine for the CI run, so it has
-no result.
+without a site (``4_1_cts``). ``syn/pnr/cts.tcl`` now gives that
+legalization the same window as placement. No run of ``pfc_dec_core``
+has used it yet. A run with 10 um halos was started and stopped after
+floorplan to free the machine for the CI run, so it has no result.
 
-``pfc_bist``, ``pfc_rmrx``, ``pfc_dout`` and ``pfc_regs`` have not been
-placed and routed yet. ``pfc_rmrx`` is being reworked, and the others did
-not fit in the machine time left after ``pfc_tbl``, ``pfc_sched`` and
-``pfc_enc``, because two layout runs never share a machine and
+``pfc_bist`` and ``pfc_rmrx`` have not been placed and routed yet.
+``pfc_rmrx`` was being reworked, and ``pfc_bist`` did not fit in the
+machine time, because two layout runs never share a machine and
 ``pfc_bist`` needs about 18 GB free. Every block is within the
 55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
 against 161,246 for the whole layout build, whose hierarchy is kept
