@@ -143,8 +143,10 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
-  logic [1:0] arrive_plain;
-  logic arrive_start;
+  logic [3:0] flight_valid;
+  logic [3:0] flight_sof;
+  logic [3:0] flight_eof;
+  logic [3:0] flight_meets;
   logic stored;
   logic store_write;
   logic store_partial;
@@ -177,8 +179,10 @@ module pfc_rmrx #(
       .store_llr     (store_llr),
       .store_mrk     (store_mrk),
       .store_arrival (store_arrival),
-      .arrive_plain  (arrive_plain),
-      .arrive_start  (arrive_start),
+      .flight_valid  (flight_valid),
+      .flight_sof    (flight_sof),
+      .flight_eof    (flight_eof),
+      .flight_meets  (flight_meets),
       .stored        (stored),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
@@ -195,6 +199,8 @@ module pfc_rmrx #(
   logic nodesc_skip;
   logic state_nodesc;
   logic nodesc_open;
+  logic bound_open;
+  logic [1:0] bound_need_v;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;
@@ -263,6 +269,8 @@ module pfc_rmrx #(
       .nodesc_skip    (nodesc_skip),
       .state_nodesc   (state_nodesc),
       .nodesc_open    (nodesc_open),
+      .bound_open     (bound_open),
+      .bound_need_v   (bound_need_v),
       .go_nodesc      (go_nodesc),
       .drop_g0        (drop_g0),
       .drop_take      (drop_take),
@@ -340,8 +348,12 @@ module pfc_rmrx #(
       .step_halves   (step_halves),
       .consume       (consume),
       .nodesc_open   (nodesc_open),
-      .arrive_plain  (arrive_plain),
-      .arrive_start  (arrive_start),
+      .bound_open    (bound_open),
+      .bound_need_v  (bound_need_v),
+      .flight_valid  (flight_valid),
+      .flight_sof    (flight_sof),
+      .flight_eof    (flight_eof),
+      .flight_meets  (flight_meets),
       .stored        (stored),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),

@@ -34,8 +34,12 @@ module pfc_rmrx_bind #(
     input logic [                 2:0] step_halves,
     input logic [$clog2(WINDOW+1)-1:0] consume,
     input logic                        nodesc_open,   // the drop goes on past this cycle
-    input logic [                 1:0] arrive_plain,
-    input logic                        arrive_start,
+    input logic                        bound_open,    // a bound frame runs past this cycle
+    input logic [                 1:0] bound_need_v,  // of its next two steps, a cycle later
+    input logic [                 3:0] flight_valid,  // halves in the arrival stages
+    input logic [                 3:0] flight_sof,
+    input logic [                 3:0] flight_eof,
+    input logic [                 3:0] flight_meets,
     input logic                        stored,
 
     output logic compare_ok,  // the registered comparisons refer to this head
@@ -301,8 +305,12 @@ module pfc_rmrx_bind #(
   logic [ WIN_W-1:0] count_from_q;
   logic              count_srst_q;
   logic              count_open_q;
-  logic [       1:0] count_plain_q;
-  logic              count_start_q;
+  logic              count_bound_q;
+  logic              count_took_q;
+  logic [       3:0] count_flight_valid_q;
+  logic [       3:0] count_flight_sof_q;
+  logic [       3:0] count_flight_eof_q;
+  logic [       3:0] count_flight_meets_q;
   logic              count_stored_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,8 +323,12 @@ module pfc_rmrx_bind #(
       count_from_q <= '0;
       count_srst_q <= 1'b0;
       count_open_q <= 1'b0;
-      count_plain_q <= '0;
-      count_start_q <= 1'b0;
+      count_bound_q <= 1'b0;
+      count_took_q <= 1'b0;
+      count_flight_valid_q <= '0;
+      count_flight_sof_q <= '0;
+      count_flight_eof_q <= '0;
+      count_flight_meets_q <= '0;
       count_stored_q <= 1'b0;
     end else begin
       count_held_q <= window_count_q;
@@ -327,8 +339,12 @@ module pfc_rmrx_bind #(
       count_from_q <= nodesc_from;
       count_srst_q <= srst;
       count_open_q <= nodesc_open;
-      count_plain_q <= arrive_plain;
-      count_start_q <= arrive_start;
+      count_bound_q <= bound_open;
+      count_took_q <= take;
+      count_flight_valid_q <= flight_valid;
+      count_flight_sof_q <= flight_sof;
+      count_flight_eof_q <= flight_eof;
+      count_flight_meets_q <= flight_meets;
       count_stored_q <= stored;
     end
   end
@@ -354,8 +370,6 @@ module pfc_rmrx_bind #(
   logic [WINDOW-1:0] live_at;
   logic [WINDOW-1:0] included;
   logic [WINDOW-1:0] counts;  // the half counts its beat
-  logic [WINDOW-1:0] rest_first;  // first half of a beat not yet consumed
-  logic [WINDOW-1:0] rest_sof;
   logic [ WIN_W-1:0] last_index;
 
   always_comb begin
@@ -390,24 +404,101 @@ module pfc_rmrx_bind #(
          ((last_index == '0) ? nodesc_half_q : counts[last_index[WIN_W-2:0]-1'b1]));
   end
 
-  // A frame with no descriptor whose drop goes on when a soft reset starts
-  // has had its beats dropped already, also those still on their way through
-  // the window and the arrival stages, so they count as well. The same holds
-  // for a frame start in the arrival stages that can meet no descriptor.
+  // Beats in flight at a soft reset
+  // A step is decided three cycles after its slot, so when a soft reset
+  // starts, the window and the arrival stages can still hold beats that were
+  // dropped for want of a descriptor before it. Such a beat counts when every
+  // step ahead of it has its slot before the reset. Only the next two steps
+  // of the bound frame can, and the second only when the first ends ahead of
+  // the younger arrival stage. A frame start that may meet a descriptor, a
+  // third step ahead, or beats in the buffer RAM end the count.
+  //
+  // The soft reset clears the window count but not window_q, so in the first
+  // cycle of the reset window_q still holds the halves left after the last
+  // decision, with their comparisons against the last head.
+  typedef enum logic [1:0] {
+    REST_PLAIN,   // dropped for an end, a cut or an idle input
+    REST_NODESC,
+    REST_BOUND,
+    REST_HELD     // behind a step whose slot is not yet due
+  } rest_e;
+
+  logic [WIN_W-1:0] rest_count;
+
+  assign rest_count = count_held_q - count_consume_q;
+
   always_comb begin
-    logic counted;
+    rest_e kind;
+    logic counted;  // the beat of the last half walked counts
+    logic [2:0] first_end;  // halves of the bound frame up to the end of its next step
+    logic [2:0] second_end;
+    logic [2:0] bound_halves;
+    logic first_late;  // the next step ends in the younger arrival stage
+    logic present;
+    logic sof;
+    logic eof;
+    logic cut;
+    logic first;
+    logic meets;
+    logic late;
+
+    first_end = 3'd1 + 3'(bound_need_v[0]);
+    second_end = first_end + 3'd1 + 3'(bound_need_v[1]);
+    bound_halves = '0;
+    first_late = 1'b0;
+    kind = count_open_q ? REST_NODESC : count_bound_q ? REST_BOUND : REST_PLAIN;
     counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
-    for (int i = 0; i < WINDOW; i++) begin
-      rest_first[i] = (i >= int'(count_consume_q)) && (i < int'(count_held_q)) &&
-          (count_first_q[i] || (i == int'(count_consume_q) && !counted));
-      rest_sof[i] = (i >= int'(count_consume_q)) && (i < int'(count_held_q)) && count_sof_q[i];
+    reset_beats = '0;
+    for (int p = 0; p < WINDOW + 4; p++) begin
+      if (p < WINDOW) begin
+        present = (p < int'(rest_count));
+        sof = window_q[p].sof;
+        eof = window_q[p].eof;
+        cut = window_q[p].cut;
+        first = window_q[p].beat_first;
+        meets = count_took_q ? (window_q[p].match_next || window_q[p].behind_next) :
+            (window_q[p].match || window_q[p].behind);
+        late = 1'b0;
+      end else begin
+        present = count_flight_valid_q[p-WINDOW] && !count_stored_q;
+        sof = count_flight_sof_q[p-WINDOW];
+        eof = count_flight_eof_q[p-WINDOW];
+        cut = 1'b0;
+        first = ((p - WINDOW) % 2 == 0);
+        meets = count_flight_meets_q[p-WINDOW];
+        late = (p >= WINDOW + 2);
+      end
+
+      if (present) begin
+        if (sof && kind != REST_HELD) begin
+          kind = meets ? REST_HELD : REST_NODESC;
+        end
+
+        if (kind == REST_BOUND) begin
+          if (bound_halves == second_end || (first_late && bound_halves >= first_end)) begin
+            kind = REST_HELD;
+          end else begin
+            if (bound_halves + 1'b1 == first_end) begin
+              first_late = late;
+            end
+            bound_halves = bound_halves + 1'b1;
+          end
+        end
+
+        if (kind == REST_NODESC && (first || !counted)) begin
+          reset_beats = reset_beats + 1'b1;
+          counted = 1'b1;
+        end else if (first) begin
+          counted = 1'b0;
+        end
+
+        if (cut || (eof && kind == REST_BOUND)) begin
+          kind = (kind == REST_HELD) ? REST_HELD : REST_PLAIN;
+        end
+      end
     end
-    reset_beats = (WIN_W + 1)'(count_plain_q);
-    for (int i = 0; i < WINDOW; i++) begin
-      reset_beats = reset_beats + (WIN_W + 1)'(rest_first[i]);
-    end
-    if (!count_srst_q || srst_q || !count_open_q || (rest_sof != '0) || count_start_q ||
-        count_stored_q) begin
+
+    if (!count_srst_q || srst_q) begin
       reset_beats = '0;
     end
   end

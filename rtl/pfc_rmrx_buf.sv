@@ -40,9 +40,11 @@ module pfc_rmrx_buf #(
     output logic [                           1:0] store_mrk,
     output logic [                    TIME_W-1:0] store_arrival,
 
-    // Beats not yet in the window
-    output logic [1:0] arrive_plain,  // in the arrival stages, kept or with no descriptor
-    output logic       arrive_start,  // one there holds a frame start that may meet the head
+    // Halves in the arrival stages, the older beat first
+    output logic [3:0] flight_valid,
+    output logic [3:0] flight_sof,
+    output logic [3:0] flight_eof,
+    output logic [3:0] flight_meets,  // a frame start that may meet the head
     output logic       stored         // the buffer RAM holds a beat or one is being read
 );
 
@@ -237,24 +239,15 @@ module pfc_rmrx_buf #(
   end
 
   // IN FLIGHT
-  // A frame start with no head, or with a tag older than the head's, is
-  // dropped for want of a descriptor when it is taken, so at a soft reset its
-  // beat counts with the plain ones.
   always_comb begin
-    arrive_plain = '0;
-    arrive_start = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      logic start_first;
-      logic start_second;
-      logic meets;
-      start_first = arrive_q[k].ctrl.user.sof[0];
-      start_second = arrive_q[k].ctrl.user.sof[1] && !arrive_q[k].ctrl.user.partial;
-      meets = (start_first && (compare(arrive_q[k].ctrl.user.tag0, head_valid, head_tag) != '0)) ||
-          (start_second && (compare(arrive_q[k].ctrl.user.tag1, head_valid, head_tag) != '0));
-      if (arrive_valid_q[k] && meets) begin
-        arrive_start = 1'b1;
-      end else if (arrive_valid_q[k] && (start_first || start_second || (!dead_q && !drop_beat))) begin
-        arrive_plain = arrive_plain + 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        logic [TAG_W-1:0] tag;
+        tag = (h == 0) ? arrive_q[1-k].ctrl.user.tag0 : arrive_q[1-k].ctrl.user.tag1;
+        flight_valid[2*k+h] = arrive_valid_q[1-k] && ((h == 0) || !arrive_q[1-k].ctrl.user.partial);
+        flight_sof[2*k+h] = arrive_q[1-k].ctrl.user.sof[h];
+        flight_eof[2*k+h] = arrive_q[1-k].ctrl.user.eof[h];
+        flight_meets[2*k+h] = (compare(tag, head_valid, head_tag) != '0);
       end
     end
   end

@@ -50,6 +50,8 @@ module pfc_rmrx_step #(
     output logic nodesc_skip,
     output logic state_nodesc,
     output logic nodesc_open,  // the drop of a frame with no descriptor goes on
+    output logic bound_open,  // a bound frame still expects steps after this cycle
+    output logic [1:0] bound_need_v,  // of its next two steps, valid in the next cycle
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -548,6 +550,8 @@ module pfc_rmrx_step #(
   assign nodesc_skip = nodesc_skip1 || nodesc_skip2;
   assign state_nodesc = (state_q == ST_NODESC);
   assign nodesc_open = (state_next == ST_NODESC);
+  assign bound_open = (state_next == ST_BOUND);
+  assign bound_need_v = bound_need_v_q;
   assign step_close = make_close || (make_step && close_prev);
 
   always_ff @(posedge clk or negedge rst_n) begin
