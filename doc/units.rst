@@ -128,7 +128,15 @@ pfc_rmrx to pfc_dec_core and pfc_time
   finish and whether the buffer would then still be full, and the NO_DESC
   count of every half as if it were dropped. The NO_DESC count itself is
   taken one cycle later from a registered copy of the window flags and the
-  dropped ranges, because the ranges settle late in the cycle. A half that
+  dropped ranges, because the ranges settle late in the cycle. Because a
+  step is decided three cycles after its slot, a decoder soft reset can
+  find beats in the window or the arrival stages that were already dropped
+  for want of a descriptor. In the first cycle of the reset these are
+  counted from the window as the last decision left it and from flags of
+  the arrival stages. A beat counts when no more than the next two steps
+  of the bound frame lie ahead of it and both would have been decided in
+  the two cycles after the reset started. The count stops at a frame start
+  that may meet a descriptor and at beats in the buffer RAM. A half that
   came through the bypass in the last cycle carries a flag, which replaces
   the slot-age compare of a run start. The window is shifted by a
   five-stage logarithmic shifter, with the appended halves placed on the

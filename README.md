@@ -224,13 +224,13 @@ These are open today. Each stays listed until it is fixed.
   not since its rebuild, and the others for want of machine time. A
   path that runs through two blocks is timed only in the whole layout build
   after synthesis.
-- NO_DESC misses the beats dropped for want of a descriptor in the two
-  cycles before a decoder soft reset starts. This holds for a frame start
-  with no descriptor on an idle input or right after a bound frame, for one
-  whose head descriptor was pushed less than four cycles before the reset,
-  and for one that leaves the buffer behind steps held back by lost
-  descriptors. The scenarios `small_dec_nodesc_arrive`, `_open` and
-  `_behind` and their `lanes1_` versions reach each case and fail.
+- At a decoder soft reset, NO_DESC counts a beat that is still in flight
+  only when nothing but the next two steps of the bound frame lie ahead of
+  it. It can miss a beat that the model counts in three cases that no test
+  reaches: a beat behind others in the buffer RAM, a frame start whose
+  comparison marks a descriptor lost before it finds none, and a frame
+  start behind the excess of a long frame or behind the first step of a
+  frame that would bind in the two cycles after the reset starts.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
