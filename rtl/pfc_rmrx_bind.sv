@@ -423,7 +423,8 @@ module pfc_rmrx_bind #(
     REST_HELD     // behind a step whose slot is not yet due
   } rest_e;
 
-  logic [WIN_W-1:0] rest_count;
+  logic [ WIN_W-1:0] rest_count;
+  logic [WINDOW+3:0] rest_counts;  // the half counts its beat
 
   assign rest_count = count_held_q - count_consume_q;
 
@@ -448,7 +449,7 @@ module pfc_rmrx_bind #(
     first_late = 1'b0;
     kind = count_open_q ? REST_NODESC : count_bound_q ? REST_BOUND : REST_PLAIN;
     counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
-    reset_beats = '0;
+    rest_counts = '0;
     for (int p = 0; p < WINDOW + 4; p++) begin
       if (p < WINDOW) begin
         present = (p < int'(rest_count));
@@ -485,19 +486,21 @@ module pfc_rmrx_bind #(
           end
         end
 
-        if (kind == REST_NODESC && (first || !counted)) begin
-          reset_beats = reset_beats + 1'b1;
-          counted = 1'b1;
-        end else if (first) begin
-          counted = 1'b0;
-        end
+        rest_counts[p] = (kind == REST_NODESC) && (first || !counted);
+        counted = rest_counts[p] || (!first && counted);
 
         if (cut || (eof && kind == REST_BOUND)) begin
           kind = (kind == REST_HELD) ? REST_HELD : REST_PLAIN;
         end
       end
     end
+  end
 
+  always_comb begin
+    reset_beats = '0;
+    for (int p = 0; p < WINDOW + 4; p++) begin
+      reset_beats = reset_beats + (WIN_W + 1)'(rest_counts[p]);
+    end
     if (!count_srst_q || srst_q) begin
       reset_beats = '0;
     end
