@@ -405,17 +405,15 @@ module pfc_rmrx_bind #(
   end
 
   // Beats in flight at a soft reset
-  // A step is decided three cycles after its slot, so when a soft reset
-  // starts, the window and the arrival stages can still hold beats that were
-  // dropped for want of a descriptor before it. Such a beat counts when every
-  // step ahead of it has its slot before the reset. Only the next two steps
-  // of the bound frame can, and the second only when the first ends ahead of
-  // the younger arrival stage. A frame start that may meet a descriptor, a
-  // third step ahead, or beats in the buffer RAM end the count.
+  // A step is decided three cycles after its slot, so a soft reset can find
+  // beats in the window and the arrival stages that were dropped for want of
+  // a descriptor before it started. Such a beat counts when nothing but the
+  // next two steps of the bound frame lie ahead of it, the second only if the
+  // first ends ahead of the younger arrival stage. A frame start that may
+  // meet a descriptor, or beats in the buffer RAM, stop the count.
   //
-  // The soft reset clears the window count but not window_q, so in the first
-  // cycle of the reset window_q still holds the halves left after the last
-  // decision, with their comparisons against the last head.
+  // The soft reset clears the window count but not window_q, which is read
+  // here in the first cycle of the reset.
   typedef enum logic [1:0] {
     REST_PLAIN,   // dropped for an end, a cut or an idle input
     REST_NODESC,
