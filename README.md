@@ -68,6 +68,7 @@ These targets run outside CI:
 | `regress SEEDS=N` | random traffic of every kind (soft resets, overruns, output FIFO overflows, lost descriptors) on N seeds over four small builds |
 | `coverage` | `make test` followed by `make coverage-report` |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
+| `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (about 20 minutes on a loaded machine); a proof that fails or does not decide fails the target |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
 | `pnr`, `pnr-report` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), and the routed figures of every block |
 | `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads and both soft resets |
@@ -272,12 +273,14 @@ These are open today. Each stays listed until it is fixed.
   how many frame starts were left unchecked. A beat with a saturated wait
   is checked against its lower bound only, and a closing beat for its
   fields.
-- `make mutants` does not run the equivalence proofs. A surviving row
-  passes when `dv/mutants/equivalent.tsv` lists it, and each proof there is
-  run by hand with the command it names.
-- `rtl/pfc_pkg.sv` has no mutant rows, although `dv/mutants/draw.py
-  --missing` finds mutable lines in its functions (`dec_latency`,
-  `clog2_min1`).
+- `make mutants` does not run the equivalence proofs, because together
+  they take about 13 minutes of CPU, most of it in M08 and M24 at the
+  default configuration. In CI a surviving row passes when
+  `dv/mutants/equivalent.tsv` lists it, and `make mutant-proofs` runs
+  every proof outside CI.
+- The one mutant row of `rtl/pfc_pkg.sv` (M119, in `dec_latency`) runs
+  `tb_pfc_regs`, because with a wrong latency no top-level build
+  elaborates.
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
   and each builds that bench again. Mutant builds are compiled at `-O0` to
   keep this short.
