@@ -1079,6 +1079,7 @@ class DecoderPath:
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
                 record.done_late = None
+                record.bound_next = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
         self.queue = []
         self.cuts.append((cycle, False))
