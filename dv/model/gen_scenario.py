@@ -1938,6 +1938,241 @@ def dec_stale_repeat(cfg, seed, name):
     return sc
 
 
+# DECODER SOFT RESET BEHIND HELD BEATS
+HELD_WINDOW = 700  # cycles per trial, for the frames, the decoder latency and the drain
+
+
+def soft_reset_at(sc, cycle, hold=6):
+    """Decoder soft reset from `cycle`, then the records drained and NO_DESC read."""
+    sc.until(cycle - HOST_WRITE)
+    sc.w(pm.CTRL, 2)
+    sc.idle(hold)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[1] = 1
+    sc.drain(1)
+    sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+
+
+def held_model(sc, stream, beats, first):
+    """Model of one trial's beats, the first taken in cycle `first`. The soft reset before the trial leaves the
+    input as a fresh model finds it, and the descriptors are pushed long before the first beat."""
+    dec, _ = model_path(sc, stream, [(first,) + tuple(beats[0][1:])] + beats[1:])
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    assert dec.nodesc and not counts.get(pm.CNT_OVERRUN), (sc.name, counts)
+    return dec
+
+
+def dry_model(sc, frames):
+    """Model of a trial's frames, built on copies of the scenario and the frames."""
+    trial_sc = copy.copy(sc)
+    trial_sc.rng = random.Random(sc.seed)
+    trial_sc.llr = []
+    stream = LlrStream(trial_sc)
+    for frame in frames:
+        stream.add(dict(frame))
+    beats = stream.write(noisy(trial_sc, 0.5), 100)
+    return held_model(trial_sc, stream, beats, beats[0][0])
+
+
+def held_ahead(dec):
+    """Beats ahead of the first beat dropped for want of a descriptor that hold a step not yet in its slot
+    when that beat is taken."""
+    cycle = dec.nodesc[0][0]
+    return len({step.arrival for frame in dec.frames for step in frame.steps
+                if step.arrival < cycle and step.slot >= cycle})
+
+
+def fresh_tag(state):
+    state["tag"] = (state["tag"] + 1) & 0xFFFF
+    return state["tag"]
+
+
+def nodesc_held(sc, line, state, build, offsets, anchor):
+    """One trial per offset. Each sends the frames that `build` makes with fresh tags and starts a decoder
+    soft reset at the offset from the cycle that `anchor` picks from the trial's model."""
+    for offset in offsets:
+        start = state["cycle"]
+        state["cycle"] += HELD_WINDOW
+        stream = LlrStream(sc)
+        for frame in build(state):
+            stream.add(frame)
+        stream.push_descriptors()
+        cycles = line.stream(stream, start)
+        dec = held_model(sc, stream, sc.llr[-len(cycles):], cycles[0])
+        base = anchor(dec)
+        sc.comment(f"reset {offset} cycles after {base}, the first dropped beat at {dec.nodesc[0][0]}, "
+                   f"decided at {dec.nodesc[0][1]}")
+        soft_reset_at(sc, base + offset)
+
+
+def around(sc, build):
+    """Offsets from the first dropped beat that cover the cycles from it to a few after the input decides on
+    it."""
+    dec = dry_model(sc, build({"tag": 0}))
+    return range(-2, decided(dec) - dropped(dec) + 6)
+
+
+def decided(dec):
+    """Cycle in which the input decides on the first beat with no descriptor."""
+    return dec.nodesc[0][1]
+
+
+def dropped(dec):
+    """Cycle in which the first beat with no descriptor is taken."""
+    return dec.nodesc[0][0]
+
+
+def nodesc_frame(state, length=1):
+    return {"length": length, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state), "fate": "nodesc",
+            "apart": True}
+
+
+def lost_frame(state):
+    return {"length": 3, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "fate": "lost"}
+
+
+def dec_nodesc_held(cfg, seed, name, kind):
+    """Decoder soft resets next to beats dropped for want of a descriptor that are still in the input when the
+    reset starts; NO_DESC is read after every trial.
+
+    The reset moves one cycle per trial across the cycle in which the input decides on the beat, so that some
+    trial meets it in every stage of the input. The kinds, one scenario each, are:
+    - backlog: a continuous frame at rate 4/5 sent in a burst fills the buffer faster than its steps leave,
+      and frames with no descriptor follow it, so their beats wait behind up to a dozen held beats;
+    - lost: the frame start with no descriptor first finds lost descriptors at the head, with nothing, or a
+      descriptor of a later tag, behind them, on an idle input or behind a bound frame (the resets of this
+      kind keep clear of the lost-descriptor comparisons);
+    - excess: the frame start follows the excess halves of a long frame;
+    - bind: the frame start follows the first step of a one- or two-step frame, so that the frame ahead binds
+      in the cycles just before the reset.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200, "tag": 0x5000}
+    {"backlog": held_backlog, "lost": held_lost, "excess": held_excess, "bind": held_bind}[kind](sc, line, state)
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
+def burst_rate(sc):
+    """The most punctured rate of slot 0, whose steps arrive fastest in a burst."""
+    code = sc.slot_code[0]
+    return next(rate for rate in (3, 2, 1) if sum(code.v_sent(rate, i) for i in range(8)) <= 2)
+
+
+def fits(sc, frames):
+    """Model of the frames, or None when they overrun the buffer."""
+    try:
+        return dry_model(sc, frames)
+    except AssertionError:
+        return None
+
+
+def held_backlog(sc, line, state):
+    rate = burst_rate(sc)
+
+    def frames(length, count):
+        def build(state):
+            return [{"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                     "burst": True},
+                    dict(nodesc_frame(state, count), burst=True)]
+        return build
+
+    # Bursts that hold about 4, 8 and 12 beats ahead of the frame with no descriptor, which is one beat, three
+    # beats, or as many as the buffer takes, so that its last beats are still far back at the reset.
+    plans = []
+    length = 4
+    for target in (4, 8, 12):
+        while held_ahead(dry_model(sc, frames(length, 1)({"tag": 0}))) < target:
+            length += 1
+        most = next(count for count in range(14, 0, -1) if fits(sc, frames(length, count)({"tag": 0})))
+        plans += [(length, count) for count in sorted({1, 3, most})]
+    for length, count in plans:
+        dec = dry_model(sc, frames(length, count)({"tag": 0}))
+        sc.comment(f"backlog: a burst of {length} steps at rate {rate} holds {held_ahead(dec)} beats ahead of a "
+                   f"frame of {count} step(s) with no descriptor")
+        nodesc_held(sc, line, state, frames(length, count), range(-2, 7), decided)
+
+
+def held_lost(sc, line, state):
+    def lost_ahead(count, behind=None, lead=None, length=1):
+        def build(state):
+            frames = []
+            if lead:
+                frames.append({"length": lead, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state)})
+            for _ in range(count):
+                frames.append(lost_frame(state))
+            frames.append(nodesc_frame(state, length))
+            if behind:
+                frames.append(lost_frame(state))
+            return frames
+        return build
+
+    # Lost-descriptor comparisons have a lower bound on their slots only, so a reset during them or just after
+    # may find the frame start still held or already dropped. The resets come before the frame start, or once
+    # the latest completion the model allows for the last lost descriptor has passed.
+    for count, behind, lead, length in ((1, False, None, 1), (2, False, None, 1), (3, False, None, 3),
+                                        (5, False, None, 1), (2, True, None, 1), (2, False, 6, 1),
+                                        (3, True, 6, 2)):
+        sc.comment(f"lost: {count} lost descriptor(s) ahead of a frame start with no descriptor"
+                   + (", a descriptor of the next tag behind them" if behind else "")
+                   + (f", behind a bound frame of {lead} steps" if lead else ""))
+        build = lost_ahead(count, behind, lead, length)
+        dec = dry_model(sc, build({"tag": 0}))
+        settled = max(record.done_late for record in dec.records if record.status & pm.ST_LOST) - dropped(dec)
+        nodesc_held(sc, line, state, build, [-1, 0] + list(range(settled + 1, settled + 4)), dropped)
+
+
+def held_excess(sc, line, state):
+    fast = burst_rate(sc)
+
+    def long_frame(extra, rate=0, length=6, burst=False):
+        def build(state):
+            return [{"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                     "fate": "long", "extra": extra, "burst": burst},
+                    dict(nodesc_frame(state), burst=burst)]
+        return build
+
+    for extra, rate, length, burst in ((1, 0, 6, False), (3, 0, 6, False), (1, fast, 9, False),
+                                       (1, fast, 24, True), (2, fast, 24, True), (3, fast, 24, True),
+                                       (5, fast, 24, True)):
+        sc.comment(f"excess: {extra} excess half(s) of a long frame of {length} steps at rate {rate}"
+                   + (", sent in a burst" if burst else "") + ", then a frame start with no descriptor")
+        build = long_frame(extra, rate, length, burst)
+        nodesc_held(sc, line, state, build, around(sc, build), dropped)
+
+
+def held_bind(sc, line, state):
+    one_half = one_step_rates(sc.slot_code[0], 1)
+
+    def short_frame(length, rate=0, lead=None):
+        def build(state):
+            frames = []
+            if lead:
+                frames.append({"length": lead, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state)})
+            frames.append({"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state)})
+            frames.append(nodesc_frame(state))
+            return frames
+        return build
+
+    # No lost descriptor goes ahead of the short frame, because its bind slot would then rest on the slots of
+    # the lost-descriptor comparisons, which have a lower bound only.
+    plans = [(1, 0, None), (2, 0, None), (1, 0, 4), (2, 0, 4)]
+    if one_half:
+        plans += [(1, one_half[0], None), (1, one_half[0], 4)]
+    for length, rate, lead in plans:
+        sc.comment(f"bind: a frame of {length} step(s) at rate {rate}"
+                   + (f" continuing a bound frame of {lead} steps" if lead else "")
+                   + ", then a frame start with no descriptor")
+        build = short_frame(length, rate, lead)
+        nodesc_held(sc, line, state, build, around(sc, build), dropped)
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -2174,6 +2409,14 @@ def build_list():
         ("lanes1_dec_half_frames", lanes1, "dec", lambda n: dec_half_frames(lanes1, 84, n)),
         ("small_dec_stale_repeat", SMALL, "dec", lambda n: dec_stale_repeat(SMALL, 85, n)),
         ("lanes1_dec_stale_repeat", lanes1, "dec", lambda n: dec_stale_repeat(lanes1, 86, n)),
+        ("small_dec_nodesc_backlog", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 91, n, "backlog")),
+        ("small_dec_nodesc_lost", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 92, n, "lost")),
+        ("small_dec_nodesc_excess", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 93, n, "excess")),
+        ("small_dec_nodesc_bind", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 94, n, "bind")),
+        ("lanes1_dec_nodesc_backlog", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 95, n, "backlog")),
+        ("lanes1_dec_nodesc_lost", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 96, n, "lost")),
+        ("lanes1_dec_nodesc_excess", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 97, n, "excess")),
+        ("lanes1_dec_nodesc_bind", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 98, n, "bind")),
     ] + sweep_list()
 
 
