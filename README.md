@@ -227,11 +227,16 @@ These are open today. Each stays listed until it is fixed.
   after synthesis.
 - At a decoder soft reset, NO_DESC counts a beat that is still in flight
   only when nothing but the next two steps of the bound frame lie ahead of
-  it. It can miss a beat that the model counts in three cases that no test
-  reaches: a beat behind others in the buffer RAM, a frame start whose
-  comparison marks a descriptor lost before it finds none, and a frame
-  start behind the excess of a long frame or behind the first step of a
-  frame that would bind in the two cycles after the reset starts.
+  it. It misses beats that the model counts behind a backlog in the buffer
+  RAM, behind the excess halves of a long frame, and behind a frame that
+  binds one or two cycles before the reset (scenarios
+  `small_dec_nodesc_backlog`, `small_dec_nodesc_excess`,
+  `small_dec_nodesc_bind` and their `lanes1_` versions, listed as known
+  issues). It also misses a frame start whose comparisons mark descriptors
+  lost before they find none, when the reset starts up to two cycles after
+  the earliest slot of the last of those comparisons. The specification
+  gives those slots a lower bound only, so it does not decide this case,
+  and `small_dec_nodesc_lost` keeps its resets clear of it.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
