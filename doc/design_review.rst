@@ -280,7 +280,8 @@ against the requirements, this specification and the RTL as built.
        No candidate is chosen by the count alone.
      - scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
        tb_pfc_rmrx on 64 seeds (``consume_two``, ``consume_two_jitter``),
-       and ``pfc_syn_rmrx``, which still misses 333 MHz by 101 ps
+       and ``pfc_syn_rmrx`` at the layout configuration and at 32 lanes,
+       whose slack is given run by run in the synthesis note
    * - DR-20
      - A forwarding register on the DM store returns v(t)'s message where
        check t needs v(t-M) when M equals m_max. A line ring that reads one
@@ -301,7 +302,11 @@ against the requirements, this specification and the RTL as built.
      - On pfc_dproc alone, the controller's guarantee is assumed of a
        valid input word and asserted of the output word, which with the
        controller-to-processor-0 proof covers the chain by induction.
-     - ``make formal``
+     - ``formal-dproc`` of ``make formal`` (k-induction, unbounded, at
+       lanes 1 and m_max 16) with ``formal-banks`` from the controller
+       into processor 0, and the same guarantee as the ``a_in_guarantee``
+       and ``a_out_guarantee`` assertions of pfc_dproc in every decoder
+       simulation
    * - DR-22
      - Smaller queue depths in the layout build push the output FIFO below
        the 512-bit macro threshold, so it costs about 850 cells more in
