@@ -227,21 +227,23 @@ index 1 of 2 stands for every index. In simulation both sides are the
 concurrent assertions ``a_in_guarantee`` and ``a_out_guarantee`` of
 ``pfc_dproc``, which every decoder test runs.
 
-Each run exits non-zero unless its check passes.
+Each run exits non-zero unless its check passes. ``make formal`` runs the
+first two with the queue proofs, and CI runs it. ``formal-deep`` stays
+outside CI.
 
 ==================  ========  =============  ==============================  ===========
-Run                 num_proc  Engine         Properties                      Result
+Make target         num_proc  Engine         Properties                      Result
 ==================  ========  =============  ==============================  ===========
-``make formal``     1         abc pdr        27 bank assertions (12 pre      proved,
+``formal-banks``    1         abc pdr        27 bank assertions (12 pre      proved,
                                              store, 15 post store), 6 CNU    unbounded
                                              range, 4 line pointer and
                                              fill, guarantee into
                                              processor 0
-``make              2, one    smtbmc yices,  guarantee of the output word,   proved,
-formal-dproc``      taken     k-induction    27 bank, 6 CNU range, 4 line    unbounded
+``formal-dproc``    2, one    smtbmc yices,  guarantee of the output word,   proved,
+                    taken     k-induction    27 bank, 6 CNU range, 4 line    unbounded
                     alone     at depth 26    pointer and fill
-``make              2         smtbmc yices   the bank, CNU and line          no failure
-formal-deep``                                assertions of both processors   to depth 40
+``formal-deep``     2         smtbmc yices   the bank, CNU and line          no failure
+                                             assertions of both processors   to depth 40
 ==================  ========  =============  ==============================  ===========
 
 The induction depth of 26 covers the m_max + P_PROC = 22 cycles from the
@@ -249,12 +251,14 @@ input link to the output link, so every output word in the induction trace
 entered within it. abc pdr did not finish the processor proof in ten
 minutes (frame 25, with the output guarantee still open), because it must
 learn the guarantee for every word of the line ring. ``make formal-dproc``
-took 2 minutes 7 seconds on a loaded eight-core machine, ``make formal``
-1 minute 2 seconds and ``make formal-deep`` 50 minutes.
+took 2 minutes 7 seconds on a loaded eight-core machine, ``make
+formal-banks`` 1 minute 2 seconds and ``make formal-deep`` 50 minutes. A
+whole ``make formal JOBS=2``, the queue proofs included, took 1 minute 10
+seconds at 21329f7.
 
 We checked that the proofs are not vacuous with faults applied to copies.
 Without the drop rule in ``pfc_dctl``, and with post-store steering that
-ignores the bank being read, the ``make formal`` task fails with a
+ignores the bank being read, the ``make formal-banks`` task fails with a
 counterexample. With the input assumption cut to one access enable, the
 processor proof fails on a pre-store bank at step 3. With the output link
 taking its control word from one stage too early, it fails on the output
