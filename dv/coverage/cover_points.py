@@ -15,6 +15,7 @@ RATES = ("1/2", "2/3", "3/4", "4/5")
 LENGTH_LIMIT = (1 << 24) - 1
 STALL_CLASSES = ((1, 1, "1"), (2, 9, "2 to 9"), (10, 99, "10 to 99"), (100, None, "100 or more"))
 BIST_CONFIG = ("BIST_CTRL", "BIST_PRBS_SEED", "BIST_MARKER", "BIST_GNG_SEED", "BIST_LB_K", "BIST_LB_KSIGMA")
+REFUSED_WHEN = ("outside soft reset", "with only ENC_SRST", "with only DEC_SRST")
 EVENTS = {
     "lost decoder descriptor (DEC_LOST)": pm.CNT_DEC_LOST,
     "short decoder frame (DEC_SHORT)": pm.CNT_DEC_SHORT,
@@ -37,7 +38,7 @@ def cover_point_names():
               "code switch between frames", "code switch whose first step carries a marker"]
     names += list(EVENTS)
     names += ["descriptor refused with the queue full"]
-    names += [f"{register} write refused outside soft reset" for register in BIST_CONFIG]
+    names += [f"{register} write refused {when}" for when in REFUSED_WHEN for register in BIST_CONFIG]
     names += ["encoder soft reset in mid-frame", "decoder soft reset in mid-frame", "hard reset under traffic"]
     names += [f"sink stall of {label} cycles" for _, _, label in STALL_CLASSES]
     names += ["modem backpressure on coded out"]

@@ -317,6 +317,7 @@ package pfc_tb_tests_pkg;
         logic [31:0] mask;
       } bist_reg_t;
       bist_reg_t config_regs[6];
+      string refused_when[3];  // by the CTRL value written
       logic [31:0] value;
       config_regs = '{
           '{REG_BIST_CTRL, "BIST_CTRL", 32'h0000_0300, 32'h0000_031F},
@@ -331,6 +332,7 @@ package pfc_tb_tests_pkg;
                          "reset value of %s", config_regs[i].name));
 
       // Refused with neither, or only one, soft reset set
+      refused_when = '{"outside soft reset", "with only ENC_SRST", "with only DEC_SRST"};
       for (int srst = 0; srst < 3; srst++) begin
         host.write_expect(REG_CTRL, 32'(srst), RESP_OKAY, "CTRL");
         foreach (config_regs[i]) begin
@@ -339,8 +341,7 @@ package pfc_tb_tests_pkg;
                             "%s write with CTRL %0d", config_regs[i].name, srst));
           host.read_expect(config_regs[i].addr, config_regs[i].reset, '1, RESP_OKAY, $sformatf(
                            "%s after a refused write with CTRL %0d", config_regs[i].name, srst));
-          if (srst == 0)
-            cover_point($sformatf("%s write refused outside soft reset", config_regs[i].name));
+          cover_point($sformatf("%s write refused %s", config_regs[i].name, refused_when[srst]));
         end
       end
 
