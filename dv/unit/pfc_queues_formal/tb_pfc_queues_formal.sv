@@ -6,11 +6,16 @@ module tb_pfc_queues_formal;
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned PHASE_CYCLES = 2000;
   localparam int unsigned MIN_RECORDS = 1000;  // tracked records checked per completion queue
+  localparam int unsigned MIN_RACES = 100;  // dones in, just before and just after an abort
+  localparam int unsigned MIN_RACE_RECORDS = 20;  // tracked records completed by such a done
 
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned CMPL_DEPTH = 4;
   localparam int unsigned RECORD_W = 2;
   localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned NUM_QUEUES = 3;
+  localparam int unsigned RACE = 2;  // the queue whose dones may meet an abort
+  localparam int unsigned AFTER_CYCLES = 4;  // cycles after an abort that count as around it
 
   logic clk;
   logic rst_n;
@@ -89,39 +94,45 @@ module tb_pfc_queues_formal;
   );
 
   // COMPLETION QUEUES
-  // Index 0 keeps no decoder counts (encoder path), index 1 keeps them.
-  logic [1:0] abort_pending;
-  logic [1:0] reserve_valid;
-  logic [1:0][TAG_W-1:0] reserve_tag;
-  logic [1:0] reserve_term;
-  logic [1:0] reserve_slot;
-  logic [1:0] note_valid;
-  logic [1:0][RECORD_W-1:0] note_record;
-  pfc_status_t [1:0] note_status;
-  logic [1:0][31:0] note_steps;
-  logic [1:0] done_valid;
-  logic [1:0][RECORD_W-1:0] done_record;
-  pfc_status_t [1:0] done_status;
-  logic [1:0] done_stats_valid;
-  logic [1:0][31:0] done_steps;
-  logic [1:0][31:0] done_corrected;
-  logic [1:0][31:0] done_unsat;
-  logic [1:0] drop_valid;
-  logic [1:0][RECORD_W-1:0] drop_record;
-  pfc_status_t [1:0] drop_status;
-  logic [1:0] cmpl_pop;
-  logic [1:0][1:0] cmpl_pick;
-  logic [1:0] cmpl_full;
-  logic [1:0] head_ready;
-  logic [1:0][CMPL_DEPTH-1:0] pending;
-  logic [1:0][CMPL_DEPTH-1:0] noted;
-  logic [1:0][RECORD_W-1:0] reserve_record;
-  int unsigned records_checked[2];
-  int unsigned aborted_checked[2];
+  // Index 0 keeps no decoder counts (encoder path), index 1 keeps them, and
+  // index 2 is the decoder path with a done allowed in a cycle of its soft
+  // reset, as in the race proof.
+  logic [NUM_QUEUES-1:0] abort_pending;
+  logic [NUM_QUEUES-1:0] reserve_valid;
+  logic [NUM_QUEUES-1:0][TAG_W-1:0] reserve_tag;
+  logic [NUM_QUEUES-1:0] reserve_term;
+  logic [NUM_QUEUES-1:0] reserve_slot;
+  logic [NUM_QUEUES-1:0] note_valid;
+  logic [NUM_QUEUES-1:0][RECORD_W-1:0] note_record;
+  pfc_status_t [NUM_QUEUES-1:0] note_status;
+  logic [NUM_QUEUES-1:0][31:0] note_steps;
+  logic [NUM_QUEUES-1:0] done_valid;
+  logic [NUM_QUEUES-1:0][RECORD_W-1:0] done_record;
+  pfc_status_t [NUM_QUEUES-1:0] done_status;
+  logic [NUM_QUEUES-1:0] done_stats_valid;
+  logic [NUM_QUEUES-1:0][31:0] done_steps;
+  logic [NUM_QUEUES-1:0][31:0] done_corrected;
+  logic [NUM_QUEUES-1:0][31:0] done_unsat;
+  logic [NUM_QUEUES-1:0] drop_valid;
+  logic [NUM_QUEUES-1:0][RECORD_W-1:0] drop_record;
+  pfc_status_t [NUM_QUEUES-1:0] drop_status;
+  logic [NUM_QUEUES-1:0] cmpl_pop;
+  logic [NUM_QUEUES-1:0][1:0] cmpl_pick;
+  logic [NUM_QUEUES-1:0] cmpl_full;
+  logic [NUM_QUEUES-1:0] head_ready;
+  logic [NUM_QUEUES-1:0][CMPL_DEPTH-1:0] pending;
+  logic [NUM_QUEUES-1:0][CMPL_DEPTH-1:0] noted;
+  logic [NUM_QUEUES-1:0][RECORD_W-1:0] reserve_record;
+  int unsigned records_checked[NUM_QUEUES];
+  int unsigned aborted_checked[NUM_QUEUES];
+  int unsigned raced_checked[NUM_QUEUES];  // completed by a done that met an abort
 
-  for (genvar path = 0; path < 2; path++) begin : g_cmpl
+  for (genvar path = 0; path < NUM_QUEUES; path++) begin : g_cmpl
+    logic [CMPL_DEPTH-1:0] raced;
+
     pfc_formal_cmpl_q #(
-        .DEC_COUNTS(path == 1)
+        .DEC_COUNTS      (path != 0),
+        .DONE_MEETS_ABORT(path == RACE)
     ) u_cmpl (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -160,8 +171,45 @@ module tb_pfc_queues_formal;
           records_checked[path] <= records_checked[path] + 1;
           if (track == 0 ? u_cmpl.g_track[0].aborted : u_cmpl.g_track[1].aborted)
             aborted_checked[path] <= aborted_checked[path] + 1;
+          if (raced[u_cmpl.oldest]) raced_checked[path] <= raced_checked[path] + 1;
         end
       end
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        raced <= '0;
+      end else begin
+        if (reserve_valid[path]) raced[reserve_record[path]] <= 1'b0;
+        if (done_valid[path] && abort_pending[path]) raced[done_record[path]] <= 1'b1;
+      end
+    end
+  end
+
+  // RACE HITS
+  int unsigned race_dones;  // dones in a cycle of an abort
+  int unsigned dones_before_abort;  // dones in the cycle before an abort starts
+  int unsigned dones_after_abort;  // dones up to AFTER_CYCLES after an abort ends
+  logic race_done_last;
+  logic race_abort_last;
+  int unsigned race_abort_age;  // cycles since the last abort cycle, saturated
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      race_done_last  <= 1'b0;
+      race_abort_last <= 1'b0;
+      race_abort_age  <= AFTER_CYCLES;
+    end else begin
+      race_done_last  <= done_valid[RACE];
+      race_abort_last <= abort_pending[RACE];
+      if (abort_pending[RACE]) race_abort_age <= 0;
+      else if (race_abort_age < AFTER_CYCLES) race_abort_age <= race_abort_age + 1;
+
+      if (done_valid[RACE] && abort_pending[RACE]) race_dones <= race_dones + 1;
+      if (abort_pending[RACE] && !race_abort_last && race_done_last)
+        dones_before_abort <= dones_before_abort + 1;
+      if (done_valid[RACE] && !abort_pending[RACE] && race_abort_age < AFTER_CYCLES)
+        dones_after_abort <= dones_after_abort + 1;
     end
   end
 
@@ -233,7 +281,11 @@ module tb_pfc_queues_formal;
   task automatic drive_cmpl(int path);
     bit abort_now;
     int record;
-    abort_now = $urandom_range(0, 999) < reset_permille * 2 || (abort_pending[path] && chance(50));
+    int unsigned abort_permille;
+
+    // The race queue aborts more often, so that many aborts find records pending
+    abort_permille = reset_permille * 2 + (path == RACE ? 10 : 0);
+    abort_now = $urandom_range(0, 999) < abort_permille || (abort_pending[path] && chance(50));
     abort_pending[path] = abort_now;
     reserve_valid[path] = !cmpl_full[path] && !abort_now && chance(push_pct);
     reserve_tag[path] = TAG_W'($urandom());
@@ -242,15 +294,17 @@ module tb_pfc_queues_formal;
     cmpl_pick[path] = chance(40) ? 2'($urandom_range(1, 3)) : 2'b00;
     cmpl_pop[path] = head_ready[path] && chance(pop_pct);
 
-    // Done, then a note and a drop on other records
+    // Done, then a note and a drop on other records. On the race queue a
+    // done may come in any cycle of an abort, but records are pending only
+    // in its first cycle.
     done_valid[path] = 1'b0;
     record = pick_record(pending[path]);
-    if (record >= 0 && !abort_now && chance(done_pct)) begin
+    if (record >= 0 && (!abort_now || path == RACE) && chance(abort_now ? 50 : done_pct)) begin
       done_valid[path]  = 1'b1;
       done_record[path] = RECORD_W'(record);
     end
     done_status[path] = random_flags();
-    done_stats_valid[path] = path == 1 || chance(30);
+    done_stats_valid[path] = path != 0 || chance(30);
     done_steps[path] = $urandom_range(0, (1 << 25) - 1);
     done_corrected[path] = $urandom_range(0, (1 << 26) - 1);
     done_unsat[path] = $urandom_range(0, (1 << 25) - 1);
@@ -311,8 +365,7 @@ module tb_pfc_queues_formal;
       if (!rst_n) rst_n = 1'b1;
       else if ($urandom_range(0, 99999) < 5) rst_n = 1'b0;
       drive_desc();
-      drive_cmpl(0);
-      drive_cmpl(1);
+      for (int path = 0; path < NUM_QUEUES; path++) drive_cmpl(path);
     end
     $display(
         "tb_pfc_queues_formal: descriptor queue: head view waited up to %0d cycles, next view %0d",
@@ -321,13 +374,19 @@ module tb_pfc_queues_formal;
              entries_checked);
     if (entries_checked < MIN_RECORDS)
       $fatal(1, "tb_pfc_queues_formal: too few tracked entries checked");
-    for (int path = 0; path < 2; path++) begin
+    for (int path = 0; path < NUM_QUEUES; path++) begin
       $display(
-          "tb_pfc_queues_formal: completion queue %0d: %0d tracked records checked, %0d of them aborted",
-          path, records_checked[path], aborted_checked[path]);
+          "tb_pfc_queues_formal: completion queue %0d: %0d tracked records checked, %0d of them aborted, %0d completed by a done in an abort",
+          path, records_checked[path], aborted_checked[path], raced_checked[path]);
       if (records_checked[path] < MIN_RECORDS || aborted_checked[path] == 0)
         $fatal(1, "tb_pfc_queues_formal: too few tracked records checked");
     end
+    $display(
+        "tb_pfc_queues_formal: race queue: %0d dones in an abort, %0d in the cycle before one, %0d in the %0d cycles after one",
+        race_dones, dones_before_abort, dones_after_abort, AFTER_CYCLES);
+    if (race_dones < MIN_RACES || dones_before_abort < MIN_RACES ||
+        dones_after_abort < MIN_RACES || raced_checked[RACE] < MIN_RACE_RECORDS)
+      $fatal(1, "tb_pfc_queues_formal: the race of a done and an abort was reached too rarely");
     $display("PASS tb_pfc_queues_formal");
     $finish;
   end
