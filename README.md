@@ -140,7 +140,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
-| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes | `make test coverage-report` |
+| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
 | CI run time | about half an hour | 35 min 37 s for one whole `bash .ci/run` on a clean clone of 5d83425 with an empty HOME and 8 cores, the last minutes of a full synthesis on the same machine; later commits change documents only | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (e2455ac), in 10 min 13 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (e2455ac), in 11 min 50 s with `JOBS=3 BUILD_PARALLEL=2`, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
