@@ -146,7 +146,8 @@ module pfc_rmrx #(
   logic [3:0] flight_valid;
   logic [3:0] flight_sof;
   logic [3:0] flight_eof;
-  logic [3:0] flight_meets;
+  logic [7:0] flight_head;
+  logic [7:0] flight_next;
   logic stored;
   logic store_write;
   logic store_partial;
@@ -182,7 +183,8 @@ module pfc_rmrx #(
       .flight_valid  (flight_valid),
       .flight_sof    (flight_sof),
       .flight_eof    (flight_eof),
-      .flight_meets  (flight_meets),
+      .flight_head   (flight_head),
+      .flight_next   (flight_next),
       .stored        (stored),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
@@ -201,6 +203,8 @@ module pfc_rmrx #(
   logic nodesc_open;
   logic bound_open;
   logic [1:0] bound_need_v;
+  logic [2:0] bound_left;
+  logic [3:0] desc_need_v;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;
@@ -271,6 +275,8 @@ module pfc_rmrx #(
       .nodesc_open    (nodesc_open),
       .bound_open     (bound_open),
       .bound_need_v   (bound_need_v),
+      .bound_left     (bound_left),
+      .desc_need_v    (desc_need_v),
       .go_nodesc      (go_nodesc),
       .drop_g0        (drop_g0),
       .drop_take      (drop_take),
@@ -350,10 +356,16 @@ module pfc_rmrx #(
       .nodesc_open   (nodesc_open),
       .bound_open    (bound_open),
       .bound_need_v  (bound_need_v),
+      .bound_left    (bound_left),
+      .make_step     (make_step),
+      .desc_need_v   (desc_need_v),
+      .head_fresh    (dec_head_fresh),
+      .next_fresh    (dec_next_fresh),
       .flight_valid  (flight_valid),
       .flight_sof    (flight_sof),
       .flight_eof    (flight_eof),
-      .flight_meets  (flight_meets),
+      .flight_head   (flight_head),
+      .flight_next   (flight_next),
       .stored        (stored),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),

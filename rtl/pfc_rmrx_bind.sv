@@ -36,10 +36,16 @@ module pfc_rmrx_bind #(
     input logic                        nodesc_open,   // the drop goes on past this cycle
     input logic                        bound_open,    // a bound frame runs past this cycle
     input logic [                 1:0] bound_need_v,  // of its next two steps, a cycle later
+    input logic [                 2:0] bound_left,    // it expects one, two or three more steps
+    input logic                        make_step,
+    input logic [                 3:0] desc_need_v,   // head and next entry of the last cycle
+    input logic                        head_fresh,
+    input logic                        next_fresh,
     input logic [                 3:0] flight_valid,  // halves in the arrival stages
     input logic [                 3:0] flight_sof,
     input logic [                 3:0] flight_eof,
-    input logic [                 3:0] flight_meets,
+    input logic [                 7:0] flight_head,   // behind and match
+    input logic [                 7:0] flight_next,
     input logic                        stored,
 
     output logic compare_ok,  // the registered comparisons refer to this head
@@ -310,8 +316,12 @@ module pfc_rmrx_bind #(
   logic [       3:0] count_flight_valid_q;
   logic [       3:0] count_flight_sof_q;
   logic [       3:0] count_flight_eof_q;
-  logic [       3:0] count_flight_meets_q;
+  logic [       7:0] count_flight_head_q;
+  logic [       7:0] count_flight_next_q;
   logic              count_stored_q;
+  logic [       1:0] count_left_q;  // the bound frame ends with its next step or the one after
+  logic              count_head_fresh_q;
+  logic              count_next_fresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,8 +338,12 @@ module pfc_rmrx_bind #(
       count_flight_valid_q <= '0;
       count_flight_sof_q <= '0;
       count_flight_eof_q <= '0;
-      count_flight_meets_q <= '0;
+      count_flight_head_q <= '0;
+      count_flight_next_q <= '0;
       count_stored_q <= 1'b0;
+      count_left_q <= '0;
+      count_head_fresh_q <= 1'b0;
+      count_next_fresh_q <= 1'b0;
     end else begin
       count_held_q <= window_count_q;
       count_consume_q <= consume;
@@ -344,8 +358,20 @@ module pfc_rmrx_bind #(
       count_flight_valid_q <= flight_valid;
       count_flight_sof_q <= flight_sof;
       count_flight_eof_q <= flight_eof;
-      count_flight_meets_q <= flight_meets;
+      count_flight_head_q <= flight_head;
+      count_flight_next_q <= flight_next;
       count_stored_q <= stored;
+      // The length of a frame that binds in this cycle is not known here, so
+      // only its eof ends it in the walk.
+      if (bind_now) begin
+        count_left_q <= 2'b00;
+      end else if (make_step) begin
+        count_left_q <= bound_left[2:1];
+      end else begin
+        count_left_q <= bound_left[1:0];
+      end
+      count_head_fresh_q <= head_fresh;
+      count_next_fresh_q <= next_fresh;
     end
   end
 
@@ -407,10 +433,12 @@ module pfc_rmrx_bind #(
   // Beats in flight at a soft reset
   // A step is decided three cycles after its slot, so a soft reset can find
   // beats in the window and the arrival stages that were dropped for want of
-  // a descriptor before it started. Such a beat counts when nothing but the
-  // next two steps of the bound frame lie ahead of it, the second only if the
-  // first ends ahead of the younger arrival stage. A frame start that may
-  // meet a descriptor, or beats in the buffer RAM, stop the count.
+  // a descriptor before it started. Such a beat counts when every step ahead
+  // of it has a slot before the reset. The walk gives each step the earliest
+  // slot that the slot rule allows after the last decided one, given the
+  // stage that holds its last half. A frame start with the head's tag binds
+  // and adds its steps, and one that may meet a later descriptor stops the
+  // count, as do beats in the buffer RAM.
   //
   // The soft reset clears the window count but not window_q, which is read
   // here in the first cycle of the reset.
@@ -421,6 +449,10 @@ module pfc_rmrx_bind #(
     REST_HELD     // behind a step whose slot is not yet due
   } rest_e;
 
+  // Slots are counted from three cycles before the reset, the slot of the
+  // step decided in its first cycle.
+  localparam logic [2:0] SLOT_DUE = 3'd2;  // last slot before the reset
+
   logic [ WIN_W-1:0] rest_count;
   logic [WINDOW+3:0] rest_counts;  // the half counts its beat
 
@@ -429,24 +461,35 @@ module pfc_rmrx_bind #(
   always_comb begin
     rest_e kind;
     logic counted;  // the beat of the last half walked counts
-    logic [2:0] first_end;  // halves of the bound frame up to the end of its next step
-    logic [2:0] second_end;
-    logic [2:0] bound_halves;
-    logic first_late;  // the next step ends in the younger arrival stage
+    logic [2:0] last_slot;
+    logic [2:0] slot;
+    logic [2:0] arrival;  // slot of a step that ends in the half, at the earliest
+    logic [1:0] need_v;  // of the next two steps of the frame walked
+    logic [1:0] ends;  // that frame ends with its next step or the one after
+    logic [1:0] known;  // need_v holds these steps
+    logic u_walked;  // the u half of a step that needs its v
+    logic run_start;  // the next step starts a run
+    logic head_taken;  // by a frame bound in the walk
     logic present;
     logic sof;
     logic eof;
     logic cut;
     logic first;
-    logic meets;
-    logic late;
+    logic equal_head;
+    logic meets_head;
+    logic meets_next;
 
-    first_end = 3'd1 + 3'(bound_need_v[0]);
-    second_end = first_end + 3'd1 + 3'(bound_need_v[1]);
-    bound_halves = '0;
-    first_late = 1'b0;
     kind = count_open_q ? REST_NODESC : count_bound_q ? REST_BOUND : REST_PLAIN;
     counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
+    last_slot = '0;
+    slot = '0;
+    arrival = '0;
+    need_v = bound_need_v;
+    ends = count_left_q;
+    known = 2'b11;
+    u_walked = 1'b0;
+    run_start = 1'b0;
+    head_taken = 1'b0;
     rest_counts = '0;
     for (int p = 0; p < WINDOW + 4; p++) begin
       if (p < WINDOW) begin
@@ -455,32 +498,68 @@ module pfc_rmrx_bind #(
         eof = window_q[p].eof;
         cut = window_q[p].cut;
         first = window_q[p].beat_first;
-        meets = count_took_q ? (window_q[p].match_next || window_q[p].behind_next) :
+        arrival = 3'd0;
+        equal_head = count_took_q ? window_q[p].match_next : window_q[p].match;
+        meets_head = count_took_q ? (window_q[p].match_next || window_q[p].behind_next) :
             (window_q[p].match || window_q[p].behind);
-        late = 1'b0;
+        // Behind a take of the last cycle the entry after the head is not known.
+        meets_next = count_took_q || window_q[p].match_next || window_q[p].behind_next;
       end else begin
         present = count_flight_valid_q[p-WINDOW] && !count_stored_q;
         sof = count_flight_sof_q[p-WINDOW];
         eof = count_flight_eof_q[p-WINDOW];
         cut = 1'b0;
         first = ((p - WINDOW) % 2 == 0);
-        meets = count_flight_meets_q[p-WINDOW];
-        late = (p >= WINDOW + 2);
+        arrival = (p >= WINDOW + 2) ? 3'd2 : 3'd1;
+        equal_head = count_took_q ? (count_flight_next_q[2*(p-WINDOW)+:2] == 2'b01) :
+            (count_flight_head_q[2*(p-WINDOW)+:2] == 2'b01);
+        meets_head = count_took_q ? (count_flight_next_q[2*(p-WINDOW)+:2] != '0) :
+            (count_flight_head_q[2*(p-WINDOW)+:2] != '0);
+        meets_next = count_took_q || (count_flight_next_q[2*(p-WINDOW)+:2] != '0);
       end
 
       if (present) begin
+        // Frame start
         if (sof && kind != REST_HELD) begin
-          kind = meets ? REST_HELD : REST_NODESC;
+          u_walked = 1'b0;
+          if (head_taken ? !meets_next : !meets_head) begin
+            kind = REST_NODESC;
+          end else if (!head_taken && equal_head) begin
+            kind = REST_BOUND;
+            head_taken = 1'b1;
+            need_v = count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+            ends = 2'b00;
+            known = 2'b11;
+            run_start = count_took_q ? count_next_fresh_q : count_head_fresh_q;
+          end else begin
+            kind = REST_HELD;
+          end
         end
 
+        // Step of the bound frame
+        // A third step would fall in the reset, whatever its halves.
+        if (kind == REST_BOUND && !known[0]) begin
+          kind = REST_HELD;
+        end
         if (kind == REST_BOUND) begin
-          if (bound_halves == second_end || (first_late && bound_halves >= first_end)) begin
-            kind = REST_HELD;
-          end else begin
-            if (bound_halves + 1'b1 == first_end) begin
-              first_late = late;
+          if (u_walked || !need_v[0]) begin
+            slot = last_slot + 3'd1;
+            if (arrival + 3'(run_start && !first) > slot) begin
+              slot = arrival + 3'(run_start && !first);
             end
-            bound_halves = bound_halves + 1'b1;
+            if (slot > SLOT_DUE) begin
+              kind = REST_HELD;
+            end else begin
+              kind = ends[0] ? REST_PLAIN : REST_BOUND;
+              last_slot = slot;
+            end
+            need_v = {1'b0, need_v[1]};
+            ends = {1'b0, ends[1]};
+            known = {1'b0, known[1]};
+            run_start = 1'b0;
+            u_walked = 1'b0;
+          end else begin
+            u_walked = 1'b1;
           end
         end
 

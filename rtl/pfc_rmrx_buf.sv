@@ -44,7 +44,8 @@ module pfc_rmrx_buf #(
     output logic [3:0] flight_valid,
     output logic [3:0] flight_sof,
     output logic [3:0] flight_eof,
-    output logic [3:0] flight_meets,  // a frame start that may meet the head
+    output logic [7:0] flight_head,   // behind and match bits of each half
+    output logic [7:0] flight_next,   // the same for the entry behind the head
     output logic       stored         // the buffer RAM holds a beat or one is being read
 );
 
@@ -248,7 +249,8 @@ module pfc_rmrx_buf #(
         flight_valid[2*k+h] = arrive_valid_q[1-k] && ((h == 0) || !arrive_q[1-k].ctrl.user.partial);
         flight_sof[2*k+h] = arrive_q[1-k].ctrl.user.sof[h];
         flight_eof[2*k+h] = arrive_q[1-k].ctrl.user.eof[h];
-        flight_meets[2*k+h] = (compare(tag, head_valid, head_tag) != '0);
+        flight_head[4*k+2*h+:2] = compare(tag, head_valid, head_tag);
+        flight_next[4*k+2*h+:2] = compare(tag, next_valid, next_tag);
       end
     end
   end

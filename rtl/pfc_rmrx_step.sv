@@ -52,6 +52,8 @@ module pfc_rmrx_step #(
     output logic nodesc_open,  // the drop of a frame with no descriptor goes on
     output logic bound_open,  // a bound frame still expects steps after this cycle
     output logic [1:0] bound_need_v,  // of its next two steps, valid in the next cycle
+    output logic [2:0] bound_left,  // it expects one, two or three more steps
+    output logic [3:0] desc_need_v,  // first two steps of the last head and next entry
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -552,6 +554,7 @@ module pfc_rmrx_step #(
   assign nodesc_open = (state_next == ST_NODESC);
   assign bound_open = (state_next == ST_BOUND);
   assign bound_need_v = bound_need_v_q;
+  assign desc_need_v = {next_need_v_q[1:0], head_need_v_q[1:0]};
   assign step_close = make_close || (make_step && close_prev);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -630,6 +633,16 @@ module pfc_rmrx_step #(
 
     end
   end
+
+  // STEPS LEFT
+  // Read by the NO_DESC count at a soft reset only, so the sum stays off the
+  // decision.
+  logic [LEN_W:0] steps_left;
+
+  assign steps_left = (LEN_W + 1)'(data_left_q) +
+      (frame_term_q ? (LEN_W + 1)'(tail_now - tail_count_q) : '0);
+  assign bound_left = (state_q != ST_BOUND) ? 3'b000 :
+      {steps_left == (LEN_W + 1)'(3), steps_left == (LEN_W + 1)'(2), steps_left == (LEN_W + 1)'(1)};
 
   // STEP RECORD
 
