@@ -74,6 +74,9 @@ module pfc_rmrx #(
   // in the window beyond them and the halves of the steps being read.
   localparam int unsigned HALVES = 64;
   localparam int unsigned INDEX_W = $clog2(HALVES);
+  localparam int unsigned STORED_W = $clog2(
+      CFG.llr_buf_depth + 6
+  );  // beats in the RAM and the read
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
@@ -149,6 +152,8 @@ module pfc_rmrx #(
   logic [7:0] flight_head;
   logic [7:0] flight_next;
   logic stored;
+  logic [STORED_W-1:0] stored_beats;
+  logic stored_clear;
   logic store_write;
   logic store_partial;
   logic [INDEX_W-1:0] store_index;
@@ -186,6 +191,8 @@ module pfc_rmrx #(
       .flight_head   (flight_head),
       .flight_next   (flight_next),
       .stored        (stored),
+      .stored_beats  (stored_beats),
+      .stored_clear  (stored_clear),
       .head_valid    (dec_head_valid),
       .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
@@ -327,8 +334,9 @@ module pfc_rmrx #(
   );
 
   pfc_rmrx_bind #(
-      .half_t(half_t),
-      .WINDOW(WINDOW)
+      .half_t  (half_t),
+      .WINDOW  (WINDOW),
+      .STORED_W(STORED_W)
   ) u_bind (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -367,6 +375,8 @@ module pfc_rmrx #(
       .flight_head   (flight_head),
       .flight_next   (flight_next),
       .stored        (stored),
+      .stored_beats  (stored_beats),
+      .stored_clear  (stored_clear),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),

@@ -1,7 +1,8 @@
 // Frame-start comparisons with the decoder descriptor head and drop runs of pfc_rmrx.
 module pfc_rmrx_bind #(
     parameter type half_t = logic,
-    parameter int unsigned WINDOW = 16  // halves
+    parameter int unsigned WINDOW = 16,  // halves
+    parameter int unsigned STORED_W = 5
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -47,6 +48,8 @@ module pfc_rmrx_bind #(
     input logic [                 7:0] flight_head,   // behind and match
     input logic [                 7:0] flight_next,
     input logic                        stored,
+    input logic [        STORED_W-1:0] stored_beats,
+    input logic                        stored_clear,
 
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
@@ -76,11 +79,12 @@ module pfc_rmrx_bind #(
   logic [WIN_W-1:0] nodesc_from;
   logic nodesc_last;  // the last consumed half is counted
   logic [WIN_W-1:0] nodesc_beats;
-  logic [WIN_W+1:0] nodesc_total;
-  logic [WIN_W:0] nodesc_owed_q;
+  logic [WIN_W+2:0] nodesc_total;
+  logic [WIN_W+1:0] nodesc_owed_q;
   logic srst_q;
-  logic [WIN_W:0] reset_beats;
+  logic [WIN_W+1:0] reset_beats;
   logic nodesc_half_q;  // the beat of the last consumed half counted in NO_DESC
+  logic [STORED_W-1:0] count_stored_beats_q;  // ahead of a frame start or a cut
 
   // COMPARISON AGE
   // The tag comparisons stored with the halves were made on the head and the
@@ -319,6 +323,7 @@ module pfc_rmrx_bind #(
   logic [       7:0] count_flight_head_q;
   logic [       7:0] count_flight_next_q;
   logic              count_stored_q;
+  logic              count_stored_clear_q;
   logic [       1:0] count_left_q;  // the bound frame ends with its next step or the one after
   logic              count_head_fresh_q;
   logic              count_next_fresh_q;
@@ -341,6 +346,8 @@ module pfc_rmrx_bind #(
       count_flight_head_q <= '0;
       count_flight_next_q <= '0;
       count_stored_q <= 1'b0;
+      count_stored_beats_q <= '0;
+      count_stored_clear_q <= 1'b0;
       count_left_q <= '0;
       count_head_fresh_q <= 1'b0;
       count_next_fresh_q <= 1'b0;
@@ -361,6 +368,8 @@ module pfc_rmrx_bind #(
       count_flight_head_q <= flight_head;
       count_flight_next_q <= flight_next;
       count_stored_q <= stored;
+      count_stored_beats_q <= stored_beats;
+      count_stored_clear_q <= stored_clear;
       // The length of a frame that binds in this cycle is not known here, so
       // only its eof ends it in the walk.
       if (bind_now) begin
@@ -453,8 +462,9 @@ module pfc_rmrx_bind #(
   // step decided in its first cycle.
   localparam logic [2:0] SLOT_DUE = 3'd2;  // last slot before the reset
 
-  logic [ WIN_W-1:0] rest_count;
+  logic [WIN_W-1:0] rest_count;
   logic [WINDOW+3:0] rest_counts;  // the half counts its beat
+  logic [STORED_W-1:0] rest_stored;  // beats counted in the buffer RAM
 
   assign rest_count = count_held_q - count_consume_q;
 
@@ -491,7 +501,19 @@ module pfc_rmrx_bind #(
     run_start = 1'b0;
     head_taken = 1'b0;
     rest_counts = '0;
+    rest_stored = '0;
     for (int p = 0; p < WINDOW + 4; p++) begin
+      // The beats in the buffer RAM lie between the window and the arrival
+      // stages, and a frame start among them stops the count.
+      if (p == WINDOW && count_stored_q) begin
+        if (kind == REST_NODESC) begin
+          rest_stored = count_stored_beats_q;
+        end
+        if (!count_stored_clear_q || (kind != REST_NODESC && kind != REST_PLAIN)) begin
+          kind = REST_HELD;
+        end
+      end
+
       if (p < WINDOW) begin
         present = (p < int'(rest_count));
         sof = window_q[p].sof;
@@ -505,7 +527,7 @@ module pfc_rmrx_bind #(
         // Behind a take of the last cycle the entry after the head is not known.
         meets_next = count_took_q || window_q[p].match_next || window_q[p].behind_next;
       end else begin
-        present = count_flight_valid_q[p-WINDOW] && !count_stored_q;
+        present = count_flight_valid_q[p-WINDOW];
         sof = count_flight_sof_q[p-WINDOW];
         eof = count_flight_eof_q[p-WINDOW];
         cut = 1'b0;
@@ -574,17 +596,17 @@ module pfc_rmrx_bind #(
   end
 
   always_comb begin
-    reset_beats = '0;
+    reset_beats = (WIN_W + 2)'(rest_stored);
     for (int p = 0; p < WINDOW + 4; p++) begin
-      reset_beats = reset_beats + (WIN_W + 1)'(rest_counts[p]);
+      reset_beats = reset_beats + (WIN_W + 2)'(rest_counts[p]);
     end
     if (!count_srst_q || srst_q) begin
       reset_beats = '0;
     end
   end
 
-  assign nodesc_total = (WIN_W + 2)'(nodesc_owed_q) + (WIN_W + 2)'(nodesc_beats) +
-      (WIN_W + 2)'(reset_beats);
+  assign nodesc_total = (WIN_W + 3)'(nodesc_owed_q) + (WIN_W + 3)'(nodesc_beats) +
+      (WIN_W + 3)'(reset_beats);
   assign nodesc_pulse = (nodesc_total != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -595,18 +617,26 @@ module pfc_rmrx_bind #(
     end else if (count_srst_q) begin
       // Beats already dropped still count after the window is flushed.
       nodesc_half_q <= 1'b0;
-      nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
+      nodesc_owed_q <= (WIN_W + 2)'(nodesc_total - (WIN_W + 3)'(nodesc_pulse));
       srst_q <= 1'b1;
     end else begin
       if (count_consume_q != '0) begin
         nodesc_half_q <= nodesc_last;
       end
-      nodesc_owed_q <= (WIN_W + 1)'(nodesc_total - (WIN_W + 2)'(nodesc_pulse));
+      nodesc_owed_q <= (WIN_W + 2)'(nodesc_total - (WIN_W + 3)'(nodesc_pulse));
       srst_q <= 1'b0;
     end
   end
 
   // ASSERTIONS
+  a_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !nodesc_total[WIN_W+2])
+  else $error("pfc_rmrx_bind: NO_DESC beats owed overflow");
+
+  a_left_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bound_left))
+  else $error("pfc_rmrx_bind: bound frame steps left not one-hot");
+
   a_one_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !(lost && lost_second))
   else $error("pfc_rmrx_bind: two descriptor compares in one cycle");

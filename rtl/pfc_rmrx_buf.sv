@@ -40,6 +40,10 @@ module pfc_rmrx_buf #(
     output logic [                           1:0] store_mrk,
     output logic [                    TIME_W-1:0] store_arrival,
 
+    // Stored beats ahead of the first frame start or cut, for the NO_DESC count
+    output logic [$clog2(CFG.llr_buf_depth+6)-1:0] stored_beats,
+    output logic                                   stored_clear,  // no stored beat has either
+
     // Halves in the arrival stages, the older beat first
     output logic [3:0] flight_valid,
     output logic [3:0] flight_sof,
@@ -309,6 +313,49 @@ module pfc_rmrx_buf #(
         read_cut_q <= buf_cut_q[buf_rd_q] || cut_read;
       end
     end
+  end
+
+  // STORED BEATS AT A SOFT RESET
+  // Frame starts of the stored beats are kept in flops beside the RAM, so
+  // that a soft reset can count the stored beats of a frame with no
+  // descriptor without reading the RAM. The word being read comes first.
+  logic [RAM_DEPTH-1:0] buf_sof_first_q;  // frame start in half 0
+  logic [RAM_DEPTH-1:0] buf_sof_second_q;  // frame start in half 1
+  logic read_sof_first_q;
+  logic read_sof_second_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_sof_first_q   <= '0;
+      buf_sof_second_q  <= '0;
+      read_sof_first_q  <= 1'b0;
+      read_sof_second_q <= 1'b0;
+    end else begin
+      if (ram_write) begin
+        buf_sof_first_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[0];
+        buf_sof_second_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial;
+      end
+      if (buf_read) begin
+        read_sof_first_q  <= buf_sof_first_q[buf_rd_q];
+        read_sof_second_q <= buf_sof_second_q[buf_rd_q];
+      end
+    end
+  end
+
+  always_comb begin
+    logic open;
+    logic [RAM_PTR_W-1:0] word;
+    open = read_pending_q ? !(read_sof_first_q || read_sof_second_q || read_cut_q) : 1'b1;
+    stored_beats = $bits(stored_beats)'(read_pending_q && !read_sof_first_q);
+    word = buf_rd_q;
+    for (int k = 0; k < RAM_DEPTH; k++) begin
+      if (open && k < int'(buf_level_q)) begin
+        stored_beats = stored_beats + $bits(stored_beats)'(!buf_sof_first_q[word]);
+        open = !(buf_sof_first_q[word] || buf_sof_second_q[word] || buf_cut_q[word]);
+      end
+      word = (word == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : word + 1'b1;
+    end
+    stored_clear = open;
   end
 
   // HALF STORE WRITE
