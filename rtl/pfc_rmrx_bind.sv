@@ -447,7 +447,8 @@ module pfc_rmrx_bind #(
   // slot that the slot rule allows after the last decided one, given the
   // stage that holds its last half. A frame start with the head's tag binds
   // and adds its steps, and one that may meet a later descriptor stops the
-  // count, as do beats in the buffer RAM.
+  // count. Beats in the buffer RAM count up to the first frame start or cut
+  // among them, which also stops the count.
   //
   // The soft reset clears the window count but not window_q, which is read
   // here in the first cycle of the reset.
@@ -503,8 +504,7 @@ module pfc_rmrx_bind #(
     rest_counts = '0;
     rest_stored = '0;
     for (int p = 0; p < WINDOW + 4; p++) begin
-      // The beats in the buffer RAM lie between the window and the arrival
-      // stages, and a frame start among them stops the count.
+      // Stored beats
       if (p == WINDOW && count_stored_q) begin
         if (kind == REST_NODESC) begin
           rest_stored = count_stored_beats_q;
