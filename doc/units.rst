@@ -128,19 +128,30 @@ pfc_rmrx to pfc_dec_core and pfc_time
   finish and whether the buffer would then still be full, and the NO_DESC
   count of every half as if it were dropped. The NO_DESC count itself is
   taken one cycle later from a registered copy of the window flags and the
-  dropped ranges, because the ranges settle late in the cycle. Because a
-  step is decided three cycles after its slot, a decoder soft reset can
-  find beats in the window or the arrival stages that were already dropped
-  for want of a descriptor. In the first cycle of the reset these are
-  counted from the window as the last decision left it and from flags of
-  the arrival stages. A beat counts when no more than the next two steps
-  of the bound frame lie ahead of it and both would have been decided in
-  the two cycles after the reset started. The count stops at a frame start
-  that may meet a descriptor and at beats in the buffer RAM. A half that
-  came through the bypass in the last cycle carries a flag, which replaces
-  the slot-age compare of a run start. The window is shifted by a
-  five-stage logarithmic shifter, with the appended halves placed on the
-  registered count.
+  dropped ranges, because the ranges settle late in the cycle.
+
+  Because a step is decided three cycles after its slot, a decoder soft
+  reset can find beats in the window, the buffer RAM or the arrival stages
+  that were already dropped for want of a descriptor. A beat counts when
+  every step ahead of it has a slot before the reset, and the count is
+  made in the first cycle of the reset from the window as the last
+  decision left it, from flags of the arrival stages and from frame-start
+  flags that pfc_rmrx_buf keeps in flops beside the buffer RAM. We walk
+  the steps ahead and give each the earliest slot that the slot rule
+  allows, so no more than two steps can lie ahead of a counted beat:
+
+  - the bound frame ends at its eof or after its last expected step, which
+    pfc_rmrx_step flags when one, two or three steps are left
+  - a frame start with the tag of the head binds and adds its own steps,
+    with the need-v bits and fresh flag of that descriptor
+  - a frame start that may meet any other descriptor stops the walk
+  - the stored beats count up to the first frame start or cut among them,
+    which also stops the walk
+
+  A half that came through the bypass in the last cycle carries a flag,
+  which replaces the slot-age compare of a run start. The window is
+  shifted by a five-stage logarithmic shifter, with the appended halves
+  placed on the registered count.
 
   The overrun decision is kept off the loop. The buffer never holds more
   than ``llr_buf_depth`` beats, so a beat that finds it full is kept only

@@ -225,14 +225,18 @@ These are open today. Each stays listed until it is fixed.
   not since its rebuild, and `pfc_bist` for want of machine time. A
   path that runs through two blocks is timed only in the whole layout build
   after synthesis.
-- At a decoder soft reset, NO_DESC counts a beat that is still in flight
-  only when nothing but the next two steps of the bound frame lie ahead of
-  it. It misses beats that the model counts behind a backlog in the buffer
-  RAM, behind the excess halves of a long frame, and behind a frame that
-  binds one or two cycles before the reset (scenarios
-  `small_dec_nodesc_backlog`, `small_dec_nodesc_excess`,
-  `small_dec_nodesc_bind` and their `lanes1_` versions, listed as known
-  issues). It also misses a frame start whose comparisons mark descriptors
+- At a decoder soft reset, NO_DESC counts a beat still in flight that was
+  dropped for want of a descriptor when every step ahead of it has a slot
+  before the reset, as the model does. The count stops at the first frame
+  start or cut among the beats in the buffer RAM, at a frame start that
+  may meet a descriptor other than by binding the head, and at the half
+  that would start a third step ahead. It therefore misses a frame with no
+  descriptor whose frame start waits in the buffer RAM behind another one,
+  and the beats behind a frame cut short in the u half of that third step.
+  The first step of a frame that binds in this count is taken as a run
+  start only when its descriptor is fresh, so after a lost or short frame
+  its slot can come out one cycle early. No scenario covers these cases.
+  The count also misses a frame start whose comparisons mark descriptors
   lost before they find none, when the reset starts up to two cycles after
   the earliest slot of the last of those comparisons. The specification
   gives those slots a lower bound only, so it does not decide this case,
