@@ -549,6 +549,12 @@ module pfc_rmrx_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
   else $error("pfc_rmrx_buf: window overflow");
 
+  a_stored_sof :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |->
+      read_sof_first_q == buf_rdata.user.sof[0] &&
+      read_sof_second_q == (buf_rdata.user.sof[1] && !buf_rdata.user.partial))
+  else $error("pfc_rmrx_buf: frame-start flags differ from the stored beat");
+
   a_consume_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WIN_W'(consume) <= window_count_q)
   else $error("pfc_rmrx_buf: consumed more halves than held");
