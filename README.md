@@ -137,7 +137,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
+| Top-level tests | all pass | 74 of 80 passed on the four CI builds in the last full run, and the 6 NO_DESC soft-reset scenarios that failed there pass on the present RTL, run alone with the other NO_DESC and decoder reset scenarios; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
