@@ -1938,6 +1938,103 @@ def dec_stale_repeat(cfg, seed, name):
     return sc
 
 
+# DECODER SOFT RESET NEXT TO AN OVERRUN
+def overrun_drops(sc, frames):
+    """Model cycles, counted from the first beat, of the beats of `frames` sent back to back into an idle input
+    long after their descriptors, and of the beats among them that are dropped for a full LLR buffer. The dry
+    run works on a copy of the scenario, so its random draws are left as they were."""
+    trial_sc = copy.copy(sc)
+    trial_sc.rng = random.Random(sc.seed)
+    trial_sc.llr = []
+    stream = LlrStream(trial_sc)
+    for frame in frames:
+        stream.add(dict(frame))
+    beats = stream.write(noisy(trial_sc, 0.5), 100)
+    dec, _ = model_path(trial_sc, stream, beats)
+    cycles = []
+    cycle = -1
+    for gap, *_ in beats:
+        cycle += 1 + gap
+        cycles.append(cycle)
+    drops = [when - cycles[0] for when, counter, _ in dec.events if counter == pm.CNT_OVERRUN]
+    return [cycle - cycles[0] for cycle in cycles], drops
+
+
+def dec_overrun_reset(cfg, seed, name):
+    """Decoder soft resets right after LLR beats dropped for a full buffer; OVERRUN is read after each one.
+
+    A bound rate-4/5 frame sent back to back fills the LLR buffer. In every trial DEC_SRST is set 0 to 4 cycles
+    after the first beat that the model drops, so the reset meets the drop in each stage of the input. The two
+    layouts are:
+    - one frame: the drop ends the frame, and its later beats are discarded up to the reset;
+    - frame starts: the frame stops short of the drop and one-step continuous frames of one beat each follow,
+      each with its own descriptor, so every beat up to the reset is a frame start that a full buffer drops.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200}
+    window = 1000
+    tag = [0x5000]
+    m = sc.slot_code[0].m
+    code = sc.slot_code[0]
+    one_beat_rate = one_step_rates(code, 2)[0]
+    followers = 6
+    reached = 0
+
+    def new_tag():
+        tag[0] += 1
+        return tag[0]
+
+    for layout in ("one frame", "frame starts"):
+        sc.comment(f"{layout}: a bound rate-4/5 frame fills the LLR buffer")
+        for offset in range(0, 5):
+            start = state["cycle"]
+            state["cycle"] += window
+            frames = [{"length": 8 * m, "slot": 0, "rate": 3, "term": 1, "tag": new_tag(), "burst": True}]
+            cycles, drops = overrun_drops(sc, frames)
+            assert drops, f"{name}: no overrun in a frame of {8 * m} steps"
+            first = cycles.index(drops[0])
+            frames[0].update(fate="short", keep=2 * first + 2 * followers)
+            if layout == "frame starts":
+                frames[0]["keep"] = 2 * first
+                for _ in range(followers):
+                    frames.append({"length": 1, "slot": 0, "rate": one_beat_rate, "term": 0, "tag": new_tag(),
+                                   "burst": True})
+                cycles, drops = overrun_drops(sc, frames)
+                assert drops, f"{name}: no overrun among the frame starts"
+            else:
+                cycles, drops = overrun_drops(sc, frames)
+
+            # The beats at the reset and after it are ignored, so only drops before it count.
+            stream = LlrStream(sc)
+            for frame in frames:
+                stream.add(frame)
+            stream.push_descriptors()
+            placed = line.stream(stream, start)
+            assert [cycle - start for cycle in placed] == cycles, name
+            reset = start + drops[0] + offset
+            counted = [start + when for when in drops if start + when < reset]
+            if offset in (1, 2):
+                assert any(reset - 2 <= when for when in counted), (name, layout, offset, counted, reset)
+                reached += 1
+            assert placed[-1] < reset + 6, (name, placed[-1], reset)
+            sc.comment(f"reset {offset} cycles after the first dropped beat, {len(counted)} drops before it")
+            sc.until(reset - HOST_WRITE)
+            sc.w(pm.CTRL, 2)
+            sc.idle(6)
+            sc.w(pm.CTRL, 0)
+            sc.last_term[1] = 1
+            sc.drain(1)
+            sc.x(pm.COUNTERS + 4 * pm.CNT_OVERRUN)
+
+    reach(sc, f"{reached} trials with a drop for a full buffer one or two cycles before the reset")
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -2174,6 +2271,8 @@ def build_list():
         ("lanes1_dec_half_frames", lanes1, "dec", lambda n: dec_half_frames(lanes1, 84, n)),
         ("small_dec_stale_repeat", SMALL, "dec", lambda n: dec_stale_repeat(SMALL, 85, n)),
         ("lanes1_dec_stale_repeat", lanes1, "dec", lambda n: dec_stale_repeat(lanes1, 86, n)),
+        ("small_dec_overrun_reset", SMALL, "dec", lambda n: dec_overrun_reset(SMALL, 87, n)),
+        ("lanes1_dec_overrun_reset", lanes1, "dec", lambda n: dec_overrun_reset(lanes1, 88, n)),
     ] + sweep_list()
 
 
