@@ -143,6 +143,8 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
+  logic bound_open;
+  logic [1:0] bound_need_v;
   logic [3:0] flight_valid;
   logic [3:0] flight_sof;
   logic [3:0] flight_eof;
@@ -172,6 +174,8 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .consume       (consume),
+      .bound_open    (bound_open),
+      .present_need_v(bound_need_v[0]),
       .drop_beat     (drop_beat),
       .store_write   (store_write),
       .store_partial (store_partial),
@@ -199,8 +203,6 @@ module pfc_rmrx #(
   logic nodesc_skip;
   logic state_nodesc;
   logic nodesc_open;
-  logic bound_open;
-  logic [1:0] bound_need_v;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;

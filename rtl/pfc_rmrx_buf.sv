@@ -29,8 +29,10 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
+    input logic bound_open,
+    input logic present_need_v,  // the present step of the bound frame has a v half
 
-    output logic drop_beat,
+    output logic drop_beat,  // counts as OVERRUN
 
     // Half store write, before the drop decision
     output logic                                  store_write,
@@ -160,6 +162,7 @@ module pfc_rmrx_buf #(
   logic [COUNT_W-1:0] held_before;  // before this cycle's consume
   logic [WIN_W-1:0] finished_now;
   logic decide;
+  logic drop;
   logic dead_q;  // a beat was dropped, no frame start since
   logic arrive_sof;
   logic accept;
@@ -197,14 +200,14 @@ module pfc_rmrx_buf #(
   // only, and the full flag comes from registers.
   assign full = held_before >= COUNT_W'(BUF_DEPTH);
   assign frees_oldest = window_q[0].beat_last ? (consume != '0) : (consume > WIN_W'(1));
-  assign drop_beat = decide && full && !frees_oldest;
-  assign accept = decide && !drop_beat;
+  assign drop = decide && full && !frees_oldest;
+  assign accept = decide && !drop;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
-  assign cut_read = drop_beat && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
-  assign cut_ram = drop_beat && prev_unread_q && !cut_read;
-  assign cut_line = drop_beat && !prev_unread_q;
+  assign cut_read = drop && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
+  assign cut_ram = drop && prev_unread_q && !cut_read;
+  assign cut_line = drop && !prev_unread_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,7 +225,7 @@ module pfc_rmrx_buf #(
       dead_q <= 1'b1;
     end else begin
       finished_q <= finished_next;
-      if (drop_beat) begin
+      if (drop) begin
         dead_q <= 1'b1;
       end else if (accept) begin
         dead_q <= 1'b0;
@@ -238,6 +241,56 @@ module pfc_rmrx_buf #(
       end
     end
   end
+
+  // DROPS AT A SOFT RESET
+  // The two beats in the arrival stages in the first cycle of a soft reset
+  // were taken before it and must still be decided, although they are never
+  // stored. The older one is decided in that cycle as usual. The younger one
+  // is decided one cycle later from a copy of the occupancy, and the consume
+  // of that cycle is taken as the next step of the bound frame, because the
+  // step logic is already reset. The window records are not reset, so they
+  // still hold the oldest beat.
+  logic reset_decide;
+  logic reset_drop;
+  logic younger_sof;
+  logic younger_drop;
+  logic rest_valid_q;  // the younger beat waits for its decision
+  logic [COUNT_W-1:0] rest_held_q;
+  logic [WIN_W-1:0] rest_finished_q;
+  logic [WIN_W-1:0] rest_count_q;  // window halves
+  logic rest_bound_q;
+  logic rest_full;
+  logic rest_step;
+  logic rest_frees;
+
+  assign reset_decide = arrive_valid_q[1] && srst && (!dead_q || arrive_sof);
+  assign reset_drop = reset_decide && full && !frees_oldest;
+  assign younger_sof = arrive_q[0].ctrl.user.sof[0] ||
+      (arrive_q[0].ctrl.user.sof[1] && !arrive_q[0].ctrl.user.partial);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rest_valid_q <= 1'b0;
+      rest_held_q <= '0;
+      rest_finished_q <= '0;
+      rest_count_q <= '0;
+      rest_bound_q <= 1'b0;
+    end else begin
+      rest_valid_q <= srst && arrive_valid_q[0] &&
+          (younger_sof || (reset_decide ? !reset_drop : !dead_q));
+      rest_held_q <= held_before + COUNT_W'(reset_decide && !reset_drop);
+      rest_finished_q <= finished_now;
+      rest_count_q <= count_base;
+      rest_bound_q <= bound_open;
+    end
+  end
+
+  assign rest_full = (rest_held_q - COUNT_W'(rest_finished_q)) >= COUNT_W'(BUF_DEPTH);
+  assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
+  assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
+  assign younger_drop = rest_valid_q && rest_full && !rest_frees;
+
+  assign drop_beat = drop || reset_drop || younger_drop;
 
   // IN FLIGHT
   always_comb begin
@@ -493,8 +546,12 @@ module pfc_rmrx_buf #(
 
   a_overrun_rule :
   assert property (@(posedge clk) disable iff (!rst_n) decide |->
-      drop_beat == ((held_before - COUNT_W'(finished_now)) >= COUNT_W'(BUF_DEPTH)))
+      drop == ((held_before - COUNT_W'(finished_now)) >= COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
+
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({drop, reset_drop, younger_drop}))
+  else $error("pfc_rmrx_buf: two overrun decisions in one cycle");
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))

@@ -1967,8 +1967,9 @@ def dec_overrun_reset(cfg, seed, name):
     after the first beat that the model drops, so the reset meets the drop in each stage of the input. The two
     layouts are:
     - one frame: the drop ends the frame, and its later beats are discarded up to the reset;
-    - frame starts: the frame stops short of the drop and one-step continuous frames of one beat each follow,
-      each with its own descriptor, so every beat up to the reset is a frame start that a full buffer drops.
+    - frame starts: the frame stops short of the drop and one-beat frames with no descriptor follow, so every
+      beat up to the reset is a frame start that a full buffer drops. They have no descriptor because a dropped
+      frame start would leave its descriptor to be lost behind the next frame start that the buffer takes.
     """
     sc = Scenario(name, cfg, seed, path="dec")
     sc.stamp()
@@ -2001,7 +2002,7 @@ def dec_overrun_reset(cfg, seed, name):
                 frames[0]["keep"] = 2 * first
                 for _ in range(followers):
                     frames.append({"length": 1, "slot": 0, "rate": one_beat_rate, "term": 0, "tag": new_tag(),
-                                   "burst": True})
+                                   "burst": True, "fate": "nodesc"})
                 cycles, drops = overrun_drops(sc, frames)
                 assert drops, f"{name}: no overrun among the frame starts"
             else:
