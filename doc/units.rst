@@ -153,6 +153,14 @@ pfc_rmrx to pfc_dec_core and pfc_time
   drop is set after the shift on the entry marked as the last half of the
   last kept beat.
 
+  A soft reset still decides the two beats in the arrival stages, which
+  were taken before it, for OVERRUN only. The older beat is decided in the
+  first cycle of the reset as usual. The younger one is decided in the
+  next cycle from registered copies of the held count and window count,
+  and its consume is taken as the next step of the bound frame, with
+  ``bound_need_v`` for its v half, because the step logic is then already
+  reset. Any other frame state at the head counts the beat as dropped.
+
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,
   exactly L_HEAD + num_proc x (m_max + P_PROC) cycles after the step
