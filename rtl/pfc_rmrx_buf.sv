@@ -243,19 +243,18 @@ module pfc_rmrx_buf #(
   end
 
   // DROPS AT A SOFT RESET
-  // The two beats in the arrival stages in the first cycle of a soft reset
-  // were taken before it and must still be decided, although they are never
-  // stored. The older one is decided in that cycle as usual. The younger one
-  // is decided one cycle later from a copy of the occupancy, and the consume
-  // of that cycle is taken as the next step of the bound frame, because the
-  // step logic is already reset. The window records are not reset, so they
-  // still hold the oldest beat.
+  // Beats in the arrival stages when a soft reset starts were taken before
+  // it, so they are still decided for OVERRUN. The younger one is decided a
+  // cycle later on copies of the counts, with the next step of the bound
+  // frame as its consume, because the step logic is reset by then. window_q
+  // is not reset and still holds the oldest beat.
   logic reset_decide;
   logic reset_drop;
   logic younger_sof;
   logic younger_drop;
   logic rest_valid_q;  // the younger beat waits for its decision
   logic [COUNT_W-1:0] rest_held_q;
+  logic rest_kept_q;  // the older beat was kept
   logic [WIN_W-1:0] rest_finished_q;
   logic [WIN_W-1:0] rest_count_q;  // window halves
   logic rest_bound_q;
@@ -272,20 +271,23 @@ module pfc_rmrx_buf #(
     if (!rst_n) begin
       rest_valid_q <= 1'b0;
       rest_held_q <= '0;
+      rest_kept_q <= 1'b0;
       rest_finished_q <= '0;
       rest_count_q <= '0;
       rest_bound_q <= 1'b0;
     end else begin
       rest_valid_q <= srst && arrive_valid_q[0] &&
           (younger_sof || (reset_decide ? !reset_drop : !dead_q));
-      rest_held_q <= held_before + COUNT_W'(reset_decide && !reset_drop);
+      rest_held_q <= held_before;
+      rest_kept_q <= reset_decide && !reset_drop;
       rest_finished_q <= finished_now;
       rest_count_q <= count_base;
       rest_bound_q <= bound_open;
     end
   end
 
-  assign rest_full = (rest_held_q - COUNT_W'(rest_finished_q)) >= COUNT_W'(BUF_DEPTH);
+  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - COUNT_W'(rest_finished_q)) >=
+      COUNT_W'(BUF_DEPTH);
   assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
   assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
   assign younger_drop = rest_valid_q && rest_full && !rest_frees;
