@@ -333,10 +333,18 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - as above
    * - ``pfc_syn_rmrx``
      - overrun decision off the loop, full flag from registered counts
-       (final RTL)
      - 22,275 (3)
      -
      - +80.1
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - beats in the arrival stages decided for OVERRUN at a decoder soft
+       reset (final RTL)
+     - 22,869 (3)
+     -
+     - +141.7
      -
      -
      - as above
@@ -349,7 +357,7 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      -
      - ``syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1``
    * - ``pfc_syn_rmrx`` at 32 lanes
-     - final RTL
+     - overrun decision off the loop
      - 30,538 (10)
      -
      - +8.4

@@ -232,6 +232,12 @@ These are open today. Each stays listed until it is fixed.
   comparison marks a descriptor lost before it finds none, and a frame
   start behind the excess of a long frame or behind the first step of a
   frame that would bind in the two cycles after the reset starts.
+- At a decoder soft reset, the younger of the two beats in the arrival
+  stages is decided for OVERRUN as if the next cycle consumed the next step
+  of the bound frame. When no frame is bound then, the beat counts as
+  dropped whenever the buffer was full, although a frame that binds in that
+  cycle can free the oldest beat in the model. The scenarios reach only the
+  bound case.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
