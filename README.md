@@ -140,7 +140,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
-| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes | `make test coverage-report` |
+| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
 | CI run time | about half an hour | 35 min 37 s for one whole `bash .ci/run` on a clean clone of 5d83425 with an empty HOME and 8 cores, the last minutes of a full synthesis on the same machine; later commits change documents only | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (e2455ac), in 10 min 13 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (e2455ac), in 11 min 50 s with `JOBS=3 BUILD_PARALLEL=2`, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
@@ -227,11 +227,16 @@ These are open today. Each stays listed until it is fixed.
   after synthesis.
 - At a decoder soft reset, NO_DESC counts a beat that is still in flight
   only when nothing but the next two steps of the bound frame lie ahead of
-  it. It can miss a beat that the model counts in three cases that no test
-  reaches: a beat behind others in the buffer RAM, a frame start whose
-  comparison marks a descriptor lost before it finds none, and a frame
-  start behind the excess of a long frame or behind the first step of a
-  frame that would bind in the two cycles after the reset starts.
+  it. It misses beats that the model counts behind a backlog in the buffer
+  RAM, behind the excess halves of a long frame, and behind a frame that
+  binds one or two cycles before the reset (scenarios
+  `small_dec_nodesc_backlog`, `small_dec_nodesc_excess`,
+  `small_dec_nodesc_bind` and their `lanes1_` versions, listed as known
+  issues). It also misses a frame start whose comparisons mark descriptors
+  lost before they find none, when the reset starts up to two cycles after
+  the earliest slot of the last of those comparisons. The specification
+  gives those slots a lower bound only, so it does not decide this case,
+  and `small_dec_nodesc_lost` keeps its resets clear of it.
 - At a decoder soft reset, the younger of the two beats in the arrival
   stages is decided for OVERRUN as if the next cycle consumed the next step
   of the bound frame. When no frame is bound then, the beat counts as
