@@ -15,7 +15,7 @@ import shutil
 import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -33,7 +33,7 @@ def command(test, tree):
     words = test.split()
     if words[0] != "top":
         return ["make", "--no-print-directory", "-C", str(tree), "BUILD=build", "JOBS=1", "UNIT_OPT_ALL=-O0",
-                *words], UNIT_TIMEOUT
+                "SEED_STOP=1", *words], UNIT_TIMEOUT
     flags = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(tree), "JOBS=1", "--eval",
                             "mutant-sim-flags: ; @echo $(SIM_FLAGS)", "mutant-sim-flags"],
                            capture_output=True, text=True, check=True).stdout.strip()
@@ -88,6 +88,60 @@ def run_one(row, work):
     return ident, "killed"
 
 
+def bench(test):
+    """The bench that a row's test builds: the unit of a unit test, else the test itself."""
+    return next((word for word in test.split() if word.startswith("UNIT=")), test)
+
+
+def run_all(order, work, jobs):
+    """Run the rows jobs at a time, each as early in order as it may start.
+
+    The first row of each bench runs before the other rows of that bench. Their builds differ from it in
+    one line only, so they then find nearly every object in the compiler cache. Started together, each
+    would compile the whole bench cold.
+    """
+    first = {}
+    for row in order:
+        first.setdefault(bench(row[7]), row[0])
+    pending = list(order)
+    done = set()
+    status = {}
+    errors = []
+    turn = threading.Condition()
+
+    def ready(row):
+        return first[bench(row[7])] in done or first[bench(row[7])] == row[0]
+
+    def worker():
+        while True:
+            with turn:
+                row = None
+                while pending and row is None:
+                    row = next((r for r in pending if ready(r)), None)
+                    if row is None:
+                        turn.wait()
+                if row is None:
+                    return
+                pending.remove(row)
+            try:
+                status[row[0]] = run_one(row, work)[1]
+            except Exception as error:
+                errors.append(error)
+                status[row[0]] = "error"
+            with turn:
+                done.add(row[0])
+                turn.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only rows of these units")
@@ -111,8 +165,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     # The longest tests start first: a top-level scenario with its own build, then a unit on all its seeds.
     order = sorted(rows, key=lambda r: (not r[7].startswith("top "), "unit-seeds" not in r[7]))
-    with ThreadPoolExecutor(args.jobs) as pool:
-        status = dict(pool.map(lambda r: run_one(r, work), order))
+    status = run_all(order, work, args.jobs)
     results = [(r[0], status[r[0]]) for r in rows]
     killed = sum(1 for _, s in results if s == "killed")
     bad = 0
