@@ -99,8 +99,11 @@ $(BUILD)/unit/%/pass: FORCE
 
 FORCE:
 
-# Units that also run on further seeds: the unit name and the seed count
+# Units that also run on further seeds: the unit name and the seed count.
+# SEED_STOP=1 ends the loop at the first failing seed, which is all that a
+# mutant run needs.
 UNIT_SEEDS := pfc_rmrx:64
+SEED_STOP ?=
 
 $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	@count=$$(echo "$(UNIT_SEEDS)" | tr ' ' '\n' | grep "^$*:" | cut -d: -f2); \
@@ -110,7 +113,8 @@ $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; rm -f $$dir/coverage.dat; \
 	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed $(COVER_FILE) \
 	           +KNOWN=$(call unit_known,$*) > run.log 2>&1) \
-	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); fi; \
+	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); \
+	      if [ -n "$(SEED_STOP)" ]; then break; fi; fi; \
 	  done; \
 	  if [ $$fail -eq 0 ]; then echo "PASS tb_$* seeds 2 to $$count"; touch $@; else exit 1; fi
 
@@ -144,13 +148,18 @@ known-units: unit-tests
 	done
 
 # PYTHON CHECKS
+# The SciPy checks of the noise generator drive its unit bench. When
+# unit-tests ran earlier in the same make call and the bench passed there,
+# they take that build and run instead of making both again.
+GNG_FROM_UNIT_TESTS = $(and $(filter unit-tests test coverage,$(MAKECMDGOALS)),$(wildcard $(BUILD)/unit/pfc_gng/pass))
+
 py-tests:
 	@$(PYTHON) dv/scripts/check_regs_header.py
 	@$(PYTHON) dv/tests/test_tables.py
 	@$(PYTHON) dv/tests/test_model.py
 	@$(PYTHON) dv/model/accuracy.py --quick
 	@$(PYTHON) dv/tests/test_bist_model.py
-	@$(MAKE) --no-print-directory unit UNIT=pfc_gng
+	$(if $(GNG_FROM_UNIT_TESTS),,@$(MAKE) --no-print-directory unit UNIT=pfc_gng)
 	@rm -rf $(BUILD)/gng/coverage && mkdir -p $(BUILD)/gng/coverage
 	@PFC_SIM=$(abspath $(BUILD)/unit/pfc_gng/obj/sim) PFC_COVER_DIR=$(abspath $(BUILD)/gng/coverage) \
 	  $(PYTHON) dv/tests/test_gng.py --sim dv/coverage/sim_cover.sh --work $(BUILD)/gng
