@@ -96,9 +96,9 @@ def bench(test):
 def run_all(order, work, jobs):
     """Run the rows jobs at a time, each as early in order as it may start.
 
-    The first row of each bench runs before the other rows of that bench. Their builds differ from it in
-    one line only, so they then find nearly every object in the compiler cache. Started together, each
-    would compile the whole bench cold.
+    The other rows of a bench start once its first row has built the bench (or has ended). Their builds
+    differ from it in one line only, so they then find nearly every object in the compiler cache. Started
+    together, each would compile the whole bench cold.
     """
     first = {}
     for row in order:
@@ -110,7 +110,9 @@ def run_all(order, work, jobs):
     turn = threading.Condition()
 
     def ready(row):
-        return first[bench(row[7])] in done or first[bench(row[7])] == row[0]
+        leader = first[bench(row[7])]
+        unit = bench(row[7]).removeprefix("UNIT=")
+        return leader in (row[0], *done) or (work / leader / "build" / "unit" / unit / "obj" / "sim").exists()
 
     def worker():
         while True:
@@ -119,7 +121,7 @@ def run_all(order, work, jobs):
                 while pending and row is None:
                     row = next((r for r in pending if ready(r)), None)
                     if row is None:
-                        turn.wait()
+                        turn.wait(timeout=10)
                 if row is None:
                     return
                 pending.remove(row)
