@@ -71,13 +71,15 @@ PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_
 
 # UNIT TESTS
 # Most unit benches run for a few CPU seconds, so their model code is compiled
-# at -O0, which takes about half the CPU of Verilator's -Os. The units that run
-# on further seeds, and the noise generator, whose bench also serves the SciPy
-# checks, run long enough to keep -Os.
+# at -O0, which takes about half the CPU of Verilator's -Os. The noise
+# generator, whose bench also serves the SciPy checks, runs long enough to
+# keep -Os. tb_pfc_rmrx stays at -O0 on all its seeds, because its directed
+# runs expand to over 100 MB of C++, and compiling that at -Os costs far more
+# than the seeds gain.
 # UNIT_OPT_ALL=-O0 builds every bench at -O0, which the mutant runs use,
 # because a mutant build is used for few runs.
 UNIT_OPT_ALL ?=
-UNIT_OPT = $(if $(UNIT_OPT_ALL),-MAKEFLAGS OPT_FAST=$(UNIT_OPT_ALL),$(if $(filter $(SEED_UNITS) pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0))
+UNIT_OPT = $(if $(UNIT_OPT_ALL),-MAKEFLAGS OPT_FAST=$(UNIT_OPT_ALL),$(if $(filter pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0))
 
 # Scenarios of a unit testbench listed in dv/tests/known_issues.txt as
 # unit:<unit>:<scenario> are run on every seed and reported, and their errors
@@ -120,9 +122,12 @@ $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 
 SEED_UNITS := $(foreach entry,$(UNIT_SEEDS),$(firstword $(subst :, ,$(entry))))
 
+# The benches with the longest builds and runs start first
+UNIT_FIRST := $(SEED_UNITS) pfc_gng pfc_dec_core pfc_dproc pfc_bist
+
 unit-tests:
 	@rm -f $(BUILD)/unit/*/pass $(BUILD)/unit/*/seeds
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(UNITS))) \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(filter $(UNITS),$(UNIT_FIRST)) $(filter-out $(UNIT_FIRST),$(UNITS)))) \
 	  $(addprefix $(BUILD)/unit/,$(addsuffix /seeds,$(SEED_UNITS))) || true
 	@pass=0; fail=0; for u in $(UNITS); do \
 	  if [ -f $(BUILD)/unit/$$u/pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: tb_$$u"; fi; \

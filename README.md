@@ -56,9 +56,9 @@ top-level tests, the unit tests with the Python checks, `lint elab formal`,
 and the mutants), each into its own log under `build/ci/` that is printed
 when its group ends, and then the coverage report. With fewer cores the
 groups run one after another. `COVERAGE=0` builds the simulations without
-coverage. Verilator splits model functions at 3,000 statements, and the unit
-testbenches other than `tb_pfc_rmrx` and `tb_pfc_gng`, which run longest,
-are compiled at `-O0`.
+coverage. Verilator splits model functions at 3,000 statements, and every
+unit testbench but `tb_pfc_gng`, whose runs also serve the SciPy checks, is
+compiled at `-O0`.
 
 These targets run outside CI:
 
@@ -282,8 +282,10 @@ These are open today. Each stays listed until it is fixed.
   `tb_pfc_regs`, because with a wrong latency no top-level build
   elaborates.
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
-  and each builds that bench again. Mutant builds are compiled at `-O0` to
-  keep this short.
+  and each builds that bench again. Mutant builds are compiled at `-O0`, the
+  first row of each bench builds it before the other rows of that bench
+  start, so that they find the objects of every unchanged file in the
+  compiler cache, and a mutant's seed loop ends at its first failing seed.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
