@@ -1053,10 +1053,11 @@ module tb_pfc_rmrx;
   endtask
 
   always @(posedge clk) begin
-    // Nothing may come out of a reset, except NO_DESC counts of beats
-    // dropped before it
+    // Nothing may come out of a reset, except NO_DESC and OVERRUN counts of
+    // beats dropped before it
     if (quiet && (out_valid || out_close || dec_head_bind || dec_head_lost ||
-                  |(events.pulse & ~(NUM_CNT'(1) << CNT_NO_DESC)))) begin
+                  |(events.pulse & ~((NUM_CNT'(1) << CNT_NO_DESC) |
+                                     (NUM_CNT'(1) << CNT_OVERRUN))))) begin
       error($sformatf(
             "output during reset: step %b close %b bind %b lost %b events %h",
             out_valid,
