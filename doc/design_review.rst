@@ -340,8 +340,13 @@ yet, and their tests run against the window design that remains.
      - major
      - Planned: a registered search of the first frame-start queue entries
        finds the first frame start that can still meet a descriptor, and
-       the drop run jumps there. Not built. The window design loses the
-       slot in the same way.
+       the drop run jumps there. Not built. Within the window the drop run
+       already passes every frame start that is known to have no
+       descriptor, also behind a frame that binds in the same cycle, where
+       the comparisons with the entry behind the head are used. Stale
+       frames that are still in the buffer RAM when the run starts reach
+       the window at one beat per cycle, so such a run still costs the
+       slot.
      - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed`` and
        ``stale_bursts_jitter`` fail and are listed as known issues)
    * - DR-24

@@ -133,17 +133,21 @@ module pfc_rmrx_bind #(
   mask_t sof_mask;
   mask_t desc_mask;  // frame starts that meet the head or a later descriptor
   mask_t ends_mask;  // frame starts that end a run through frames with no descriptor
+  mask_t ends_next_mask;  // the same behind a frame that binds now
   mask_t behind_mask;
   mask_t first_hot[1:STARTS];  // first frame start from the start on
   mask_t any_hot[1:STARTS];  // the frame start after it
   mask_t end_hot[1:STARTS];  // the first one after it that ends the run
+  mask_t next_hot[1:STARTS];  // the same behind a frame that binds now
   mask_t desc_hot[1:STARTS];  // the first one that meets a descriptor
   logic [WIN_W-1:0] first_index[1:STARTS];
   logic [WIN_W-1:0] any_index[1:STARTS];
   logic [WIN_W-1:0] end_index[1:STARTS];
+  logic [WIN_W-1:0] next_index[1:STARTS];
   logic [WIN_W-1:0] run_first[1:STARTS];  // first half after a run that ends there
   logic [WIN_W-1:0] run_any[1:STARTS];
   logic [WIN_W-1:0] run_end[1:STARTS];
+  logic [WIN_W-1:0] run_next[1:STARTS];
   half_t first_half[1:STARTS];
   logic end_behind[1:STARTS];
   logic desc_behind[1:STARTS];
@@ -154,6 +158,7 @@ module pfc_rmrx_bind #(
       sof_mask[i] = held_mask[i] && window[i].sof;
       desc_mask[i] = sof_mask[i] && (window[i].match || window[i].behind);
       ends_mask[i] = sof_mask[i] && !(compare_ok && !window[i].match && !window[i].behind);
+      ends_next_mask[i] = sof_mask[i] && (window_q[i].match_next || window_q[i].behind_next);
       behind_mask[i] = window[i].behind;
     end
     for (int start = 1; start <= STARTS; start++) begin
@@ -162,13 +167,16 @@ module pfc_rmrx_bind #(
       first_hot[start] = lowest(from);
       any_hot[start] = lowest(from & ~first_hot[start]);
       end_hot[start] = lowest(from & ~first_hot[start] & ends_mask);
+      next_hot[start] = lowest(from & ~first_hot[start] & ends_next_mask);
       desc_hot[start] = lowest(desc_mask & ~mask_t'((1 << start) - 1));
       first_index[start] = index_of(first_hot[start], window_count_q);
       any_index[start] = index_of(any_hot[start], window_count_q);
       end_index[start] = index_of(end_hot[start], window_count_q);
+      next_index[start] = index_of(next_hot[start], window_count_q);
       run_first[start] = (first_index[start] > WIN_W'(start)) ? first_index[start] : WIN_W'(start);
       run_any[start] = (any_index[start] > WIN_W'(start)) ? any_index[start] : WIN_W'(start);
       run_end[start] = (end_index[start] > WIN_W'(start)) ? end_index[start] : WIN_W'(start);
+      run_next[start] = (next_index[start] > WIN_W'(start)) ? next_index[start] : WIN_W'(start);
       first_half[start] = '0;
       for (int i = 0; i < WINDOW; i++) begin
         if (first_hot[start][i]) begin
@@ -225,8 +233,10 @@ module pfc_rmrx_bind #(
     end
   end
 
-  // A frame that binds now takes the head, so every later frame start ends
-  // the run.
+  // A frame that binds now takes the head, so the run behind it ends at the
+  // first frame start that meets the entry behind the head, as compared in
+  // the previous cycle. After a take in the previous cycle that entry was
+  // not compared, and the run ends at the second frame start.
   always_comb begin
     logic [2:0] start;
     start = step_ends ? step_halves : 3'(skip_count) + 3'd1;
@@ -234,6 +244,9 @@ module pfc_rmrx_bind #(
     if (!ahead_nodesc) begin
       drop_end = run_first[start];
       through_open = 1'b1;
+    end else if (bind_now && !took_q) begin
+      drop_end = run_next[start];
+      through_open = (next_hot[start] == '0);
     end else if (bind_now) begin
       drop_end = run_any[start];
       through_open = (any_hot[start] == '0);
