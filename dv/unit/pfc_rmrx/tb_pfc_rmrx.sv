@@ -1336,6 +1336,7 @@ module tb_pfc_rmrx;
     DIR_ONE_STEPS,     // one-step frames of one chain through all four rates
     DIR_CONSUME_TWO,   // two halves leave before a frame start, from a step or a drop
     DIR_STALE_LOST,    // lost descriptors, a two-step frame, stale one-step frames, then its chain
+    DIR_BIND_STALE,    // a one-step frame behind a backlog, stale one-step frames, then its chain
     DIR_HALF_FRAMES,   // one-half and one-step frames back to back behind eight lost descriptors
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
     DIR_TWO_STEPS      // two-step frames back to back, some right after lost descriptors
@@ -1393,6 +1394,19 @@ module tb_pfc_rmrx;
           frames[$].pause = (pacing == PACE_LINE) ? 0 : 3 * depth;
           add_frame($urandom_range(3), 1 + $urandom_range(9), $urandom_range(1), 0, FATE_NORMAL);
           frames[$].stale_count = stale;
+          frames[$].stale_steps = 1;
+        end
+      end
+      DIR_BIND_STALE: begin
+        // A rate-4/5 frame sent packed builds a backlog of a few halves, so
+        // the one-step frame A behind it binds and ends in one cycle with
+        // the two stale frames and the frame start of B already held. B
+        // must take the slot after A.
+        for (int group = 0; group < 24; group++) begin
+          add_frame(3, 10 + $urandom_range(4), 1'b0, $urandom_range(1), FATE_NORMAL);
+          add_frame($urandom_range(3), 1, 1'b0, 0, FATE_NORMAL);
+          add_frame($urandom_range(3), 2 + $urandom_range(4), 1'b1, 0, FATE_NORMAL);
+          frames[$].stale_count = 2;
           frames[$].stale_steps = 1;
         end
       end
@@ -1711,6 +1725,8 @@ module tb_pfc_rmrx;
       run_directed($sformatf("two_steps_paced_%0d", variant), DIR_TWO_STEPS, 1'b0, PACE_LINE,
                    variant);
     end
+
+    run_directed("bind_stale_packed", DIR_BIND_STALE, 1'b1, PACE_PACKED);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
