@@ -343,12 +343,14 @@ yet, and their tests run against the window design that remains.
        the drop run jumps there. Not built. Within the window the drop run
        already passes every frame start that is known to have no
        descriptor, also behind a frame that binds in the same cycle, where
-       the comparisons with the entry behind the head are used. Stale
-       frames that are still in the buffer RAM when the run starts reach
-       the window at one beat per cycle, so such a run still costs the
-       slot.
-     - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed`` and
-       ``stale_bursts_jitter`` fail and are listed as known issues)
+       the comparisons with the entry behind the head are used. Two cases
+       still cost the slot. A bind in the cycle after a take has no
+       comparison with the entry behind the head, so its run ends at the
+       second frame start. Stale frames that are still in the buffer RAM
+       when the run starts reach the window at one beat per cycle.
+     - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed``,
+       ``stale_bursts_jitter`` and ``bind_stale_packed`` fail and are
+       listed as known issues)
    * - DR-24
      - A small frame-start queue. One-step frames at rate 2/3 can be a
        single half, two can arrive in a beat, and about 40 frame starts

@@ -1400,13 +1400,13 @@ module tb_pfc_rmrx;
       DIR_BIND_STALE: begin
         // A rate-4/5 frame sent packed builds a backlog of a few halves, so
         // the one-step frame A behind it binds and ends in one cycle with
-        // the two stale frames and the frame start of B already held. B
-        // must take the slot after A.
+        // the stale frames and the frame start of B already held. B must
+        // take the slot after A.
         for (int group = 0; group < 24; group++) begin
-          add_frame(3, 10 + $urandom_range(4), 1'b0, $urandom_range(1), FATE_NORMAL);
+          add_frame(3, 6 + $urandom_range(4), 1'b0, $urandom_range(1), FATE_NORMAL);
           add_frame($urandom_range(3), 1, 1'b0, 0, FATE_NORMAL);
           add_frame($urandom_range(3), 2 + $urandom_range(4), 1'b1, 0, FATE_NORMAL);
-          frames[$].stale_count = 2;
+          frames[$].stale_count = 3 + $urandom_range(1);
           frames[$].stale_steps = 1;
         end
       end
