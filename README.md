@@ -68,6 +68,7 @@ These targets run outside CI:
 | `regress SEEDS=N` | random traffic of every kind (soft resets, overruns, output FIFO overflows, lost descriptors) on N seeds over four small builds |
 | `coverage` | `make test` followed by `make coverage-report` |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
+| `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (about 20 minutes on a loaded machine); a proof that fails or does not decide fails the target |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
 | `pnr`, `pnr-report` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), and the routed figures of every block |
 | `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads and both soft resets |
@@ -150,7 +151,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis on the final RTL (e2455ac), 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +994.5 ps after synthesis on the final RTL (e2455ac), 133,521 standard cells and 146 macros | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx` and `pfc_tbl` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +2,364.0 ps, worst hold +10.7 ps at WC; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4); `pfc_sched` stopped in detailed routing and `pfc_enc` in global route, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist`, `pfc_rmrx`, `pfc_dout` and `pfc_regs` not run | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,929.0 ps in `pfc_regs`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, the other three at 378a330); `pfc_sched` stopped in detailed routing, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` and `pfc_rmrx` not run | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (e2455ac); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
@@ -213,24 +214,24 @@ These are open today. Each stays listed until it is fixed.
   Below 8 cores its targets run one after another and take longer.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
-  `pfc_time`, `pfc_rmtx` and `pfc_tbl` are routed clean at both corners.
-  `pfc_sched` was stopped in detailed routing and `pfc_enc` in global route
-  when machine time ran out, and neither has a routed result. `pfc_dec_core`
-  failed twice: detailed placement left 8 resizer buffers without a site in
-  pockets between macro halos, and with a wider placement window the clock
-  tree's own legalization left 5 clock buffers without a site. A run with
-  wider macro halos was stopped after floorplan, unfinished. `pfc_bist`,
-  `pfc_rmrx`, `pfc_dout` and `pfc_regs` have not been run, `pfc_rmrx`
-  not since its rebuild, and the others for want of machine time. A
+  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_enc`, `pfc_dout` and
+  `pfc_regs` are routed clean at both corners. `pfc_sched` was stopped in
+  detailed routing when machine time ran out and has no routed result.
+  `pfc_dec_core` failed twice: detailed placement left 8 resizer buffers
+  without a site in pockets between macro halos, and with a wider placement
+  window the clock tree's own legalization left 5 clock buffers without a
+  site. `syn/pnr/cts.tcl` now widens that legalization's window too, but no
+  run has used it. `pfc_bist` and `pfc_rmrx` have not been run, `pfc_rmrx`
+  not since its rebuild, and `pfc_bist` for want of machine time. A
   path that runs through two blocks is timed only in the whole layout build
   after synthesis.
-- NO_DESC misses the beats dropped for want of a descriptor in the two
-  cycles before a decoder soft reset starts. This holds for a frame start
-  with no descriptor on an idle input or right after a bound frame, for one
-  whose head descriptor was pushed less than four cycles before the reset,
-  and for one that leaves the buffer behind steps held back by lost
-  descriptors. The scenarios `small_dec_nodesc_arrive`, `_open` and
-  `_behind` and their `lanes1_` versions reach each case and fail.
+- At a decoder soft reset, NO_DESC counts a beat that is still in flight
+  only when nothing but the next two steps of the bound frame lie ahead of
+  it. It can miss a beat that the model counts in three cases that no test
+  reaches: a beat behind others in the buffer RAM, a frame start whose
+  comparison marks a descriptor lost before it finds none, and a frame
+  start behind the excess of a long frame or behind the first step of a
+  frame that would bind in the two cycles after the reset starts.
 - The slot of each lost-descriptor comparison has only a lower bound in
   "Step slots". With the rule that a pushed descriptor takes part from
   slot e + 4, a push close to a frame start can be lost at that frame start
@@ -272,12 +273,14 @@ These are open today. Each stays listed until it is fixed.
   how many frame starts were left unchecked. A beat with a saturated wait
   is checked against its lower bound only, and a closing beat for its
   fields.
-- `make mutants` does not run the equivalence proofs. A surviving row
-  passes when `dv/mutants/equivalent.tsv` lists it, and each proof there is
-  run by hand with the command it names.
-- `rtl/pfc_pkg.sv` has no mutant rows, although `dv/mutants/draw.py
-  --missing` finds mutable lines in its functions (`dec_latency`,
-  `clog2_min1`).
+- `make mutants` does not run the equivalence proofs, because together
+  they take about 13 minutes of CPU, most of it in M08 and M24 at the
+  default configuration. In CI a surviving row passes when
+  `dv/mutants/equivalent.tsv` lists it, and `make mutant-proofs` runs
+  every proof outside CI.
+- The one mutant row of `rtl/pfc_pkg.sv` (M119, in `dec_latency`) runs
+  `tb_pfc_regs`, because with a wrong latency no top-level build
+  elaborates.
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
   and each builds that bench again. Mutant builds are compiled at `-O0` to
   keep this short.
