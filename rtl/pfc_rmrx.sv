@@ -320,9 +320,27 @@ module pfc_rmrx #(
       .tail_now        (tail_now)
   );
 
+  // ARRIVAL TAGS
+  // The tags of the buffer's arrival stages, for the frame start that the
+  // decision keeps behind the window
+  localparam int unsigned USER_TAG0 = 7;  // above partial, sof, eof and mrk
+  logic [1:0][TAG_W-1:0] arrive_tag_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_tag_q[0] <= '0;
+      arrive_tag_q[1] <= '0;
+    end else begin
+      arrive_tag_q[0][0] <= s_llr_tuser[USER_TAG0+:TAG_W];
+      arrive_tag_q[0][1] <= s_llr_tuser[USER_TAG0+TAG_W+:TAG_W];
+      arrive_tag_q[1] <= arrive_tag_q[0];
+    end
+  end
+
   pfc_rmrx_bind #(
-      .half_t(half_t),
-      .WINDOW(WINDOW)
+      .half_t (half_t),
+      .WINDOW (WINDOW),
+      .INDEX_W(INDEX_W)
   ) u_bind (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -330,6 +348,7 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
       .next_tag      (dec_next.tag),
       .window        (window),
@@ -355,6 +374,9 @@ module pfc_rmrx #(
       .flight_eof    (flight_eof),
       .flight_meets  (flight_meets),
       .stored        (stored),
+      .beat_accept   (store_write && !drop_beat),
+      .beat_index    (store_index),
+      .beat_tag      (arrive_tag_q[1]),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),

@@ -1,7 +1,8 @@
 // Frame-start comparisons with the decoder descriptor head and drop runs of pfc_rmrx.
 module pfc_rmrx_bind #(
     parameter type half_t = logic,
-    parameter int unsigned WINDOW = 16  // halves
+    parameter int unsigned WINDOW = 16,  // halves
+    parameter int unsigned INDEX_W = 6  // half store index
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -14,6 +15,7 @@ module pfc_rmrx_bind #(
     input  half_t                        window_q      [WINDOW],
     input  logic  [$clog2(WINDOW+1)-1:0] window_count_q,
     input  logic                         head_valid,
+    input  logic  [  pfc_pkg::TAG_W-1:0] head_tag,
     input  logic                         next_valid,
     input  logic  [  pfc_pkg::TAG_W-1:0] next_tag,
     output half_t                        window        [WINDOW],  // comparisons for this head
@@ -41,6 +43,11 @@ module pfc_rmrx_bind #(
     input logic [                 3:0] flight_eof,
     input logic [                 3:0] flight_meets,
     input logic                        stored,
+
+    // Beat of the older arrival stage
+    input logic beat_accept,  // kept by the overrun decision
+    input logic [INDEX_W-1:0] beat_index,  // of its half 0
+    input logic [1:0][pfc_pkg::TAG_W-1:0] beat_tag,
 
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
@@ -192,6 +199,82 @@ module pfc_rmrx_bind #(
     end
   end
 
+  // FRAME START BEHIND THE WINDOW
+  // Once a beat finds the window nearly full, the beats of a packed stream
+  // pass the buffer RAM and reach the window two cycles late until the input
+  // pauses. The first frame start accepted behind the window is kept here
+  // with its comparisons, so that lost descriptors are taken on it in the
+  // slots the rule gives. A later one is not kept, and no take looks past the
+  // window again until the buffer RAM drains.
+  function automatic logic behind(input logic [pfc_pkg::TAG_W-1:0] tag, input logic valid,
+                                  input logic [pfc_pkg::TAG_W-1:0] desc_tag);
+    logic [pfc_pkg::TAG_W-1:0] distance;
+    distance = tag - desc_tag;
+    return valid && (distance != '0) && !distance[pfc_pkg::TAG_W-1];
+  endfunction
+
+  logic                      beyond_valid_q;
+  logic                      beyond_more_q;  // a later frame start was accepted behind it
+  logic                      beyond_unknown_q;  // frame starts behind the window not kept
+  logic [       INDEX_W-1:0] beyond_index_q;
+  logic [pfc_pkg::TAG_W-1:0] beyond_tag_q;
+  logic                      beyond_behind_q;  // the head of the previous cycle was lost
+  logic                      beyond_behind_next_q;
+  logic                      beyond_entered;  // the kept frame start is in the window
+  logic                      beyond_keep;
+  logic                      beyond_clean;
+  logic                      beat_sof;
+  logic                      beat_second;  // its first frame start is in half 1
+  logic [pfc_pkg::TAG_W-1:0] beat_sof_tag;
+  logic [       INDEX_W-1:0] beyond_offset;
+  logic                      beyond_lost;
+
+  assign beat_second = !(flight_valid[0] && flight_sof[0]);
+  assign beat_sof = beat_accept && !(beat_second && !(flight_valid[1] && flight_sof[1]));
+  assign beat_sof_tag = beat_second ? beat_tag[1] : beat_tag[0];
+
+  // The halves of the window have successive indices.
+  assign beyond_offset = beyond_index_q - window_q[0].index;
+  assign beyond_entered = (window_count_q != '0) &&
+      ((INDEX_W + 1)'(beyond_offset) < (INDEX_W + 1)'(window_count_q));
+  assign beyond_keep = stored && beyond_valid_q && !beyond_entered;
+  assign beyond_clean = !stored ||
+      (!beyond_unknown_q && !(beyond_valid_q && beyond_entered && beyond_more_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beyond_valid_q <= 1'b0;
+      beyond_more_q <= 1'b0;
+      beyond_unknown_q <= 1'b0;
+      beyond_index_q <= '0;
+      beyond_tag_q <= '0;
+      beyond_behind_q <= 1'b0;
+      beyond_behind_next_q <= 1'b0;
+    end else if (srst) begin
+      beyond_valid_q <= 1'b0;
+      beyond_more_q <= 1'b0;
+      beyond_unknown_q <= 1'b0;
+    end else begin
+      beyond_unknown_q <= !beyond_clean;
+      if (beyond_keep) begin
+        beyond_more_q <= beyond_more_q || beat_sof;
+        beyond_behind_q <= behind(beyond_tag_q, head_valid, head_tag);
+        beyond_behind_next_q <= behind(beyond_tag_q, next_valid, next_tag);
+      end else begin
+        beyond_valid_q <= beat_sof && beyond_clean;
+        beyond_more_q <= 1'b0;
+        beyond_index_q <= beat_index + INDEX_W'(beat_second);
+        beyond_tag_q <= beat_sof_tag;
+        beyond_behind_q <= behind(beat_sof_tag, head_valid, head_tag);
+        beyond_behind_next_q <= behind(beat_sof_tag, next_valid, next_tag);
+      end
+    end
+  end
+
+  // Used only when no frame start in the window meets a descriptor
+  assign beyond_lost = beyond_valid_q && !beyond_entered &&
+      (took_q ? beyond_behind_next_q : beyond_behind_q);
+
   // LOST DESCRIPTORS AHEAD
   // When this cycle takes no descriptor, the next frame start in the window
   // is already compared with the head, so skipped descriptors cost no step
@@ -211,7 +294,8 @@ module pfc_rmrx_bind #(
     ahead_behind_next = ahead.behind_next;
     ahead_match = ahead.match;
     ahead_behind = ahead.behind;
-    lost_ahead = compare_ok && desc_behind[ahead_start];
+    lost_ahead = compare_ok && (desc_behind[ahead_start] ||
+                                (desc_hot[ahead_start] == '0 && beyond_lost));
   end
 
   // DROP RUNS
