@@ -218,6 +218,7 @@ module pfc_rmrx_bind #(
   logic                      beyond_unknown_q;  // frame starts behind the window not kept
   logic [       INDEX_W-1:0] beyond_index_q;
   logic [pfc_pkg::TAG_W-1:0] beyond_tag_q;
+  logic [pfc_pkg::TAG_W-1:0] beyond_tag;  // compared for the next cycle
   logic                      beyond_behind_q;  // the head of the previous cycle was lost
   logic                      beyond_behind_next_q;
   logic                      beyond_entered;  // the kept frame start is in the window
@@ -238,6 +239,7 @@ module pfc_rmrx_bind #(
   assign beyond_entered = (window_count_q != '0) &&
       ((INDEX_W + 1)'(beyond_offset) < (INDEX_W + 1)'(window_count_q));
   assign beyond_keep = stored && beyond_valid_q && !beyond_entered;
+  assign beyond_tag = beyond_keep ? beyond_tag_q : beat_sof_tag;
   assign beyond_clean = !stored ||
       (!beyond_unknown_q && !(beyond_valid_q && beyond_entered && beyond_more_q));
 
@@ -256,17 +258,15 @@ module pfc_rmrx_bind #(
       beyond_unknown_q <= 1'b0;
     end else begin
       beyond_unknown_q <= !beyond_clean;
+      beyond_behind_q <= behind(beyond_tag, head_valid, head_tag);
+      beyond_behind_next_q <= behind(beyond_tag, next_valid, next_tag);
       if (beyond_keep) begin
         beyond_more_q <= beyond_more_q || beat_sof;
-        beyond_behind_q <= behind(beyond_tag_q, head_valid, head_tag);
-        beyond_behind_next_q <= behind(beyond_tag_q, next_valid, next_tag);
       end else begin
         beyond_valid_q <= beat_sof && beyond_clean;
-        beyond_more_q <= 1'b0;
+        beyond_more_q  <= 1'b0;
         beyond_index_q <= beat_index + INDEX_W'(beat_second);
-        beyond_tag_q <= beat_sof_tag;
-        beyond_behind_q <= behind(beat_sof_tag, head_valid, head_tag);
-        beyond_behind_next_q <= behind(beat_sof_tag, next_valid, next_tag);
+        beyond_tag_q   <= beat_sof_tag;
       end
     end
   end
