@@ -344,10 +344,14 @@ yet, and their tests run against the window design that remains.
        already passes every frame start that is known to have no
        descriptor, also behind a frame that binds in the same cycle, where
        the comparisons with the entry behind the head are used. Two cases
-       still cost the slot. A bind in the cycle after a take has no
-       comparison with the entry behind the head, so its run ends at the
-       second frame start. Stale frames that are still in the buffer RAM
-       when the run starts reach the window at one beat per cycle.
+       still cost the slot, and neither can be fixed in the window. A bind
+       in the cycle after a take has no comparison with the entry behind
+       the head, because that entry was two behind the head when the
+       comparisons were registered and the descriptor queue does not show
+       it, so its run ends at the second frame start. Stale frames that are
+       still in the buffer RAM when the run starts reach the window at one
+       beat per cycle, and only a read position that jumps past them, as
+       planned, saves the slot.
      - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed``,
        ``stale_bursts_jitter`` and ``bind_stale_packed`` fail and are
        listed as known issues)
@@ -359,7 +363,10 @@ yet, and their tests run against the window design that remains.
      - major
      - Planned: one queue entry per half of the store, with an assertion
        that a push never finds it full. Not built, so no frame start can
-       be lost this way today.
+       be lost this way today. The lost-descriptor takes look past the
+       window at one register, which keeps only the first frame start
+       behind the window. A later one is not dropped, because it still
+       reaches the window, and takes wait for it there.
      - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``), binds
        and DEC_LOST checked against the model
    * - DR-25

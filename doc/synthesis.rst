@@ -333,12 +333,21 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - as above
    * - ``pfc_syn_rmrx``
      - overrun decision off the loop, full flag from registered counts
-       (final RTL)
      - 22,275 (3)
      -
      - +80.1
      -
      -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - drop runs behind a binding frame on the comparisons with the entry
+       behind the head, and lost-descriptor takes on the first frame start
+       behind the window
+     - 23,169 (3)
+     - 2,963
+     - +147.3
+     - 8 min 55 s
+     - 0.35 GB
      - as above
    * - ``pfc_syn_rmrx`` at 32 lanes
      - half store, need-v bits registered

@@ -142,6 +142,29 @@ pfc_rmrx to pfc_dec_core and pfc_time
   five-stage logarithmic shifter, with the appended halves placed on the
   registered count.
 
+  A drop run passes every frame start in the window that is known to have
+  no descriptor, also behind a frame that binds in the same cycle, where
+  the comparisons with the entry behind the head decide. Two cases still
+  cost the next bound frame a slot, and both are listed as known issues:
+
+  - A frame that binds in the cycle after a take. The entry behind the new
+    head was two behind the head when the window's comparisons were
+    registered, so none exists for it, and the run ends at the second frame
+    start behind the step.
+  - Stale frames that are still in the buffer RAM when the run starts. They
+    reach the window at one beat per cycle, and the run cannot pass them
+    before they arrive.
+
+  Once a beat finds the window nearly full, every beat of a packed stream
+  goes through the buffer RAM and reaches the window two cycles after a
+  bypassed beat would, until the input pauses. Lost-descriptor takes would
+  then start two slots late. pfc_rmrx_bind therefore keeps the first frame
+  start accepted behind the window in a register, with its tag and its
+  registered comparisons, and a take acts on it when no frame start in the
+  window meets a descriptor. A later frame start behind it is not kept, and
+  after the kept one enters the window, takes wait for the window until the
+  buffer RAM drains.
+
   The overrun decision is kept off the loop. The buffer never holds more
   than ``llr_buf_depth`` beats, so a beat that finds it full is kept only
   when this cycle's consume reaches the end of the oldest beat, which is

@@ -137,7 +137,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
+| Top-level tests | all pass | 74 of 80 pass on the four CI builds, and the 6 NO_DESC soft-reset scenarios fail as listed known issues; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (three stale-frame scenarios listed as known issues) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes | `make test coverage-report` |
@@ -198,13 +198,10 @@ These are open today. Each stays listed until it is fixed.
   several frames with no descriptor, is not built.
 - A drop run over several frames with stale tags in a row costs the next
   bound step a slot, which UNDERRUN counts and the wait field carries
-  (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`, listed as
-  known issues). The specification drops such frames without a slot. The
-  decoded data stay correct. The frame-start queue above is the fix.
-- tb_pfc_rmrx seeds 37 and 64 issue a first step one slot later than the
-  testbench model after five lost descriptors, and after an overrun
-  followed by three lost descriptors. Whether the testbench model or the
-  LLR input is wrong is not settled.
+  (tb_pfc_rmrx `stale_bursts_packed`, `stale_bursts_jitter` and
+  `bind_stale_packed`, listed as known issues). The specification drops
+  such frames without a slot. The decoded data stay correct. The
+  frame-start queue above is the fix.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
