@@ -333,12 +333,30 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - as above
    * - ``pfc_syn_rmrx``
      - overrun decision off the loop, full flag from registered counts
-       (final RTL)
      - 22,275 (3)
      -
      - +80.1
      -
      -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - beats in the arrival stages decided for OVERRUN at a decoder soft
+       reset
+     - 22,869 (3)
+     -
+     - +141.7
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - drop runs behind a binding frame on the comparisons with the entry
+       behind the head, and lost-descriptor takes on the first frame start
+       behind the window
+     - 23,169 (3)
+     - 2,963
+     - +147.3
+     - 8 min 55 s
+     - 0.35 GB
      - as above
    * - ``pfc_syn_rmrx`` at 32 lanes
      - half store, need-v bits registered
@@ -349,7 +367,7 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      -
      - ``syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1``
    * - ``pfc_syn_rmrx`` at 32 lanes
-     - final RTL
+     - overrun decision off the loop
      - 30,538 (10)
      -
      - +8.4

@@ -143,6 +143,8 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
+  logic bound_open;
+  logic [1:0] bound_need_v;
   logic [3:0] flight_valid;
   logic [3:0] flight_sof;
   logic [3:0] flight_eof;
@@ -172,6 +174,8 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .consume       (consume),
+      .bound_open    (bound_open),
+      .present_need_v(bound_need_v[0]),
       .drop_beat     (drop_beat),
       .store_write   (store_write),
       .store_partial (store_partial),
@@ -199,8 +203,6 @@ module pfc_rmrx #(
   logic nodesc_skip;
   logic state_nodesc;
   logic nodesc_open;
-  logic bound_open;
-  logic [1:0] bound_need_v;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;
@@ -320,9 +322,27 @@ module pfc_rmrx #(
       .tail_now        (tail_now)
   );
 
+  // ARRIVAL TAGS
+  // The tags of the buffer's arrival stages, for the frame start that the
+  // decision keeps behind the window
+  localparam int unsigned USER_TAG0 = 7;  // above partial, sof, eof and mrk
+  logic [1:0][TAG_W-1:0] arrive_tag_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_tag_q[0] <= '0;
+      arrive_tag_q[1] <= '0;
+    end else begin
+      arrive_tag_q[0][0] <= s_llr_tuser[USER_TAG0+:TAG_W];
+      arrive_tag_q[0][1] <= s_llr_tuser[USER_TAG0+TAG_W+:TAG_W];
+      arrive_tag_q[1] <= arrive_tag_q[0];
+    end
+  end
+
   pfc_rmrx_bind #(
-      .half_t(half_t),
-      .WINDOW(WINDOW)
+      .half_t (half_t),
+      .WINDOW (WINDOW),
+      .INDEX_W(INDEX_W)
   ) u_bind (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -330,6 +350,7 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
+      .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
       .next_tag      (dec_next.tag),
       .window        (window),
@@ -355,6 +376,9 @@ module pfc_rmrx #(
       .flight_eof    (flight_eof),
       .flight_meets  (flight_meets),
       .stored        (stored),
+      .beat_accept   (store_write && !drop_beat),
+      .beat_index    (store_index),
+      .beat_tag      (arrive_tag_q[1]),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),
