@@ -290,10 +290,10 @@ These are open today. Each stays listed until it is fixed.
   `tb_pfc_regs`, because with a wrong latency no top-level build
   elaborates.
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
-  and each builds that bench again. Mutant builds are compiled at `-O0`, the
-  first row of each bench builds it before the other rows of that bench
-  start, so that they find the objects of every unchanged file in the
-  compiler cache, and a mutant's seed loop ends at its first failing seed.
+  and each builds that bench again. Mutant builds are compiled at `-O0`.
+  The first row of each bench builds it before the other rows of that bench
+  start, so they take the objects of the unchanged files from the compiler
+  cache. A mutant's seed loop ends at its first failing seed.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
