@@ -71,13 +71,15 @@ PORT_CONE_CHECKS := $(foreach net,$(REGISTERED_NETS),select -assert-count 1 w:u_
 
 # UNIT TESTS
 # Most unit benches run for a few CPU seconds, so their model code is compiled
-# at -O0, which takes about half the CPU of Verilator's -Os. The units that run
-# on further seeds, and the noise generator, whose bench also serves the SciPy
-# checks, run long enough to keep -Os.
+# at -O0, which takes about half the CPU of Verilator's -Os. The noise
+# generator, whose bench also serves the SciPy checks, runs long enough to
+# keep -Os. tb_pfc_rmrx stays at -O0 on all its seeds, because its directed
+# runs expand to over 100 MB of C++, and compiling that at -Os costs far more
+# than the seeds gain.
 # UNIT_OPT_ALL=-O0 builds every bench at -O0, which the mutant runs use,
 # because a mutant build is used for few runs.
 UNIT_OPT_ALL ?=
-UNIT_OPT = $(if $(UNIT_OPT_ALL),-MAKEFLAGS OPT_FAST=$(UNIT_OPT_ALL),$(if $(filter $(SEED_UNITS) pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0))
+UNIT_OPT = $(if $(UNIT_OPT_ALL),-MAKEFLAGS OPT_FAST=$(UNIT_OPT_ALL),$(if $(filter pfc_gng,$*),,-MAKEFLAGS OPT_FAST=-O0))
 
 # Scenarios of a unit testbench listed in dv/tests/known_issues.txt as
 # unit:<unit>:<scenario> are run on every seed and reported, and their errors
@@ -99,8 +101,11 @@ $(BUILD)/unit/%/pass: FORCE
 
 FORCE:
 
-# Units that also run on further seeds: the unit name and the seed count
+# Units that also run on further seeds: the unit name and the seed count.
+# SEED_STOP=1 ends the loop at the first failing seed, which is all that a
+# mutant run needs.
 UNIT_SEEDS := pfc_rmrx:64
+SEED_STOP ?=
 
 $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	@count=$$(echo "$(UNIT_SEEDS)" | tr ' ' '\n' | grep "^$*:" | cut -d: -f2); \
@@ -110,15 +115,19 @@ $(BUILD)/unit/%/seeds: $(BUILD)/unit/%/pass
 	    dir=$(BUILD)/unit/$*/seed$$seed; mkdir -p $$dir; rm -f $$dir/coverage.dat; \
 	    if ! (cd $$dir && ../obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed $(COVER_FILE) \
 	           +KNOWN=$(call unit_known,$*) > run.log 2>&1) \
-	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); fi; \
+	       || ! grep -q "^PASS tb_$*" $$dir/run.log; then echo "FAIL tb_$* seed $$seed"; fail=$$((fail+1)); \
+	      if [ -n "$(SEED_STOP)" ]; then break; fi; fi; \
 	  done; \
 	  if [ $$fail -eq 0 ]; then echo "PASS tb_$* seeds 2 to $$count"; touch $@; else exit 1; fi
 
 SEED_UNITS := $(foreach entry,$(UNIT_SEEDS),$(firstword $(subst :, ,$(entry))))
 
+# The benches with the longest builds and runs start first
+UNIT_FIRST := $(SEED_UNITS) pfc_gng pfc_dec_core pfc_dproc pfc_bist
+
 unit-tests:
 	@rm -f $(BUILD)/unit/*/pass $(BUILD)/unit/*/seeds
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(UNITS))) \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/unit/,$(addsuffix /pass,$(filter $(UNITS),$(UNIT_FIRST)) $(filter-out $(UNIT_FIRST),$(UNITS)))) \
 	  $(addprefix $(BUILD)/unit/,$(addsuffix /seeds,$(SEED_UNITS))) || true
 	@pass=0; fail=0; for u in $(UNITS); do \
 	  if [ -f $(BUILD)/unit/$$u/pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: tb_$$u"; fi; \
@@ -144,13 +153,18 @@ known-units: unit-tests
 	done
 
 # PYTHON CHECKS
+# The SciPy checks of the noise generator drive its unit bench. When
+# unit-tests ran earlier in the same make call and the bench passed there,
+# they take that build and run instead of making both again.
+GNG_FROM_UNIT_TESTS = $(and $(filter unit-tests test coverage,$(MAKECMDGOALS)),$(wildcard $(BUILD)/unit/pfc_gng/pass))
+
 py-tests:
 	@$(PYTHON) dv/scripts/check_regs_header.py
 	@$(PYTHON) dv/tests/test_tables.py
 	@$(PYTHON) dv/tests/test_model.py
 	@$(PYTHON) dv/model/accuracy.py --quick
 	@$(PYTHON) dv/tests/test_bist_model.py
-	@$(MAKE) --no-print-directory unit UNIT=pfc_gng
+	$(if $(GNG_FROM_UNIT_TESTS),,@$(MAKE) --no-print-directory unit UNIT=pfc_gng)
 	@rm -rf $(BUILD)/gng/coverage && mkdir -p $(BUILD)/gng/coverage
 	@PFC_SIM=$(abspath $(BUILD)/unit/pfc_gng/obj/sim) PFC_COVER_DIR=$(abspath $(BUILD)/gng/coverage) \
 	  $(PYTHON) dv/tests/test_gng.py --sim dv/coverage/sim_cover.sh --work $(BUILD)/gng

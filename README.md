@@ -56,9 +56,9 @@ top-level tests, the unit tests with the Python checks, `lint elab formal`,
 and the mutants), each into its own log under `build/ci/` that is printed
 when its group ends, and then the coverage report. With fewer cores the
 groups run one after another. `COVERAGE=0` builds the simulations without
-coverage. Verilator splits model functions at 3,000 statements, and the unit
-testbenches other than `tb_pfc_rmrx` and `tb_pfc_gng`, which run longest,
-are compiled at `-O0`.
+coverage. Verilator splits model functions at 3,000 statements, and every
+unit testbench but `tb_pfc_gng`, whose runs also serve the SciPy checks, is
+compiled at `-O0`.
 
 These targets run outside CI:
 
@@ -137,7 +137,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 74 of 80 passed on the four CI builds in the last full run, and the 6 NO_DESC soft-reset scenarios that failed there pass on the present RTL, run alone with the other NO_DESC and decoder reset scenarios; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (seeds 37 and 64 and two stale-burst scenarios listed as known issues) | `make test` |
+| Top-level tests | all pass | 74 of 80 passed on the four CI builds in the last full run, and the 6 NO_DESC soft-reset scenarios that failed there pass on the present RTL, run alone with the other NO_DESC and decoder reset scenarios; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (three stale-frame scenarios listed as known issues) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
@@ -151,7 +151,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis on the final RTL (e2455ac), 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +994.5 ps after synthesis on the final RTL (e2455ac), 133,521 standard cells and 146 macros | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,929.0 ps in `pfc_regs`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, the other three at 378a330); `pfc_sched` stopped in detailed routing, unfinished; `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` and `pfc_rmrx` not run | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,381.9 ps in `pfc_sched`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` has no routed result yet and `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (e2455ac); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
@@ -198,13 +198,10 @@ These are open today. Each stays listed until it is fixed.
   several frames with no descriptor, is not built.
 - A drop run over several frames with stale tags in a row costs the next
   bound step a slot, which UNDERRUN counts and the wait field carries
-  (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`, listed as
-  known issues). The specification drops such frames without a slot. The
-  decoded data stay correct. The frame-start queue above is the fix.
-- tb_pfc_rmrx seeds 37 and 64 issue a first step one slot later than the
-  testbench model after five lost descriptors, and after an overrun
-  followed by three lost descriptors. Whether the testbench model or the
-  LLR input is wrong is not settled.
+  (tb_pfc_rmrx `stale_bursts_packed`, `stale_bursts_jitter` and
+  `bind_stale_packed`, listed as known issues). The specification drops
+  such frames without a slot. The decoded data stay correct. The
+  frame-start queue above is the fix.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
@@ -214,16 +211,15 @@ These are open today. Each stays listed until it is fixed.
   Below 8 cores its targets run one after another and take longer.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
-  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_enc`, `pfc_dout` and
-  `pfc_regs` are routed clean at both corners. `pfc_sched` was stopped in
-  detailed routing when machine time ran out and has no routed result.
-  `pfc_dec_core` failed twice: detailed placement left 8 resizer buffers
-  without a site in pockets between macro halos, and with a wider placement
-  window the clock tree's own legalization left 5 clock buffers without a
-  site. `syn/pnr/cts.tcl` now widens that legalization's window too, but no
-  run has used it. `pfc_bist` and `pfc_rmrx` have not been run, `pfc_rmrx`
-  not since its rebuild, and `pfc_bist` for want of machine time. A
-  path that runs through two blocks is timed only in the whole layout build
+  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout`
+  and `pfc_regs` are routed clean at both corners. `pfc_dec_core` failed
+  twice: detailed placement left 8 resizer buffers without a site in
+  pockets between macro halos, and with a wider placement window the clock
+  tree's own legalization left 5 clock buffers without a site.
+  `syn/pnr/cts.tcl` now widens that legalization's window too, but no run
+  has used it. `pfc_bist` (31,592 cells after synthesis) has no routed
+  result yet, and `pfc_rmrx` has not been run since its rebuild. A path
+  that runs through two blocks is timed only in the whole layout build
   after synthesis.
 - At a decoder soft reset, NO_DESC counts a beat still in flight that was
   dropped for want of a descriptor when every step ahead of it has a slot
@@ -297,8 +293,10 @@ These are open today. Each stays listed until it is fixed.
   `tb_pfc_regs`, because with a wrong latency no top-level build
   elaborates.
 - Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
-  and each builds that bench again. Mutant builds are compiled at `-O0` to
-  keep this short.
+  and each builds that bench again. Mutant builds are compiled at `-O0`.
+  The first row of each bench builds it before the other rows of that bench
+  start, so they take the objects of the unchanged files from the compiler
+  cache. A mutant's seed loop ends at its first failing seed.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
