@@ -133,10 +133,13 @@ pfc_rmrx to pfc_dec_core and pfc_time
   Because a step is decided three cycles after its slot, a decoder soft
   reset can find beats in the window, the buffer RAM or the arrival stages
   that were already dropped for want of a descriptor. A beat counts when
-  every step ahead of it has a slot before the reset, and the count is
-  made in the first cycle of the reset from the window as the last
-  decision left it, from flags of the arrival stages and from frame-start
-  flags that pfc_rmrx_buf keeps in flops beside the buffer RAM. We walk
+  every step ahead of it has a slot before the reset. In the first cycle
+  of the reset we capture the window as the last decision left it, the
+  flags of the arrival stages and the frame-start flags that pfc_rmrx_buf
+  keeps in flops beside the buffer RAM. The walk is too deep for one
+  cycle, so it takes four halves a cycle from this copy, and its sum joins
+  the owed NO_DESC beats six cycles later. A second soft reset
+  must not start before then, which an assertion checks. We walk
   the steps ahead and give each the earliest slot that the slot rule
   allows, so no more than two steps can lie ahead of a counted beat:
 

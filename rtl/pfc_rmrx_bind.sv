@@ -560,24 +560,16 @@ module pfc_rmrx_bind #(
   // step decided in its first cycle.
   localparam logic [2:0] SLOT_DUE = 3'd2;  // last slot before the reset
 
-  logic [WIN_W-1:0] rest_count;
-  logic [WINDOW+3:0] rest_counts;  // the half counts its beat
-  logic [STORED_W-1:0] rest_stored;  // beats counted in the buffer RAM
+  // The walk is too deep for one cycle. The halves and the state it starts
+  // from are captured in the first cycle of the reset, and WALK_CHUNK halves
+  // are walked in each of the cycles that follow. The sum joins the owed
+  // beats a cycle after the last chunk, which only delays their pulses.
+  localparam int unsigned WALK_HALVES = WINDOW + 4;
+  localparam int unsigned WALK_CHUNK = 4;  // halves per cycle
+  localparam int unsigned WALK_STEPS = (WALK_HALVES + WALK_CHUNK - 1) / WALK_CHUNK;
+  localparam int unsigned WALK_PADDED = WALK_STEPS * WALK_CHUNK;
 
-  assign rest_count = count_held_q - count_consume_q;
-
-  always_comb begin
-    rest_e kind;
-    logic counted;  // the beat of the last half walked counts
-    logic [2:0] last_slot;
-    logic [2:0] slot;
-    logic [2:0] arrival;  // slot of a step that ends in the half, at the earliest
-    logic [1:0] need_v;  // of the next two steps of the frame walked
-    logic [1:0] ends;  // that frame ends with its next step or the one after
-    logic [1:0] known;  // need_v holds these steps
-    logic u_walked;  // the u half of a step that needs its v
-    logic run_start;  // the next step starts a run
-    logic head_taken;  // by a frame bound in the walk
+  typedef struct packed {
     logic present;
     logic sof;
     logic eof;
@@ -586,121 +578,213 @@ module pfc_rmrx_bind #(
     logic equal_head;
     logic meets_head;
     logic meets_next;
+    logic stored;  // the buffer RAM is reached ahead of this half
+    logic [1:0] arrival;  // slot of a step that ends in the half, at the earliest
+  } rest_half_t;
 
-    kind = count_open_q ? REST_NODESC : count_bound_q ? REST_BOUND : REST_PLAIN;
-    counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
-    last_slot = '0;
-    slot = '0;
-    arrival = '0;
-    need_v = bound_need_v;
-    ends = count_left_q;
-    known = 2'b11;
-    u_walked = 1'b0;
-    run_start = 1'b0;
-    head_taken = 1'b0;
-    rest_counts = '0;
-    rest_stored = '0;
-    for (int p = 0; p < WINDOW + 4; p++) begin
-      // Stored beats
-      if (p == WINDOW && count_stored_q) begin
-        if (kind == REST_NODESC) begin
-          rest_stored = count_stored_beats_q;
-        end
-        if (!count_stored_clear_q || (kind != REST_NODESC && kind != REST_PLAIN)) begin
-          kind = REST_HELD;
-        end
-      end
+  typedef struct packed {
+    rest_e kind;
+    logic counted;  // the beat of the last half walked counts
+    logic [2:0] last_slot;
+    logic [1:0] need_v;  // of the next two steps of the frame walked
+    logic [1:0] ends;  // that frame ends with its next step or the one after
+    logic [1:0] known;  // need_v holds these steps
+    logic u_walked;  // the u half of a step that needs its v
+    logic run_start;  // the next step starts a run
+    logic head_taken;  // by a frame bound in the walk
+  } walk_t;
 
+  logic [WIN_W-1:0] rest_count;
+  logic walk_start;
+  rest_half_t rest_halves[WALK_PADDED];
+  walk_t walk_first;
+  rest_half_t walk_halves_q[WALK_PADDED];
+  walk_t walk_q;
+  walk_t walk_next;
+  logic [1:0] walk_bind_need_v_q;  // of a frame bound in the walk
+  logic walk_bind_fresh_q;
+  logic walk_stored_clear_q;
+  logic [STORED_W-1:0] walk_stored_beats_q;
+  logic [$clog2(WALK_STEPS+1)-1:0] walk_left_q;  // chunks still to walk
+  logic walk_done_q;
+  logic [WIN_W+1:0] walk_sum_q;
+  logic [WIN_W+1:0] walk_chunk_beats;
+
+  assign rest_count = count_held_q - count_consume_q;
+  assign walk_start = count_srst_q && !srst_q;
+
+  // Snapshot of the halves
+  always_comb begin
+    for (int p = 0; p < WALK_PADDED; p++) begin
+      rest_halves[p] = '0;
+      rest_halves[p].stored = (p == WINDOW) && count_stored_q;
       if (p < WINDOW) begin
-        present = (p < int'(rest_count));
-        sof = window_q[p].sof;
-        eof = window_q[p].eof;
-        cut = window_q[p].cut;
-        first = window_q[p].beat_first;
-        arrival = 3'd0;
-        equal_head = count_took_q ? window_q[p].match_next : window_q[p].match;
-        meets_head = count_took_q ? (window_q[p].match_next || window_q[p].behind_next) :
+        rest_halves[p].present = (p < int'(rest_count));
+        rest_halves[p].sof = window_q[p].sof;
+        rest_halves[p].eof = window_q[p].eof;
+        rest_halves[p].cut = window_q[p].cut;
+        rest_halves[p].first = window_q[p].beat_first;
+        rest_halves[p].equal_head = count_took_q ? window_q[p].match_next : window_q[p].match;
+        rest_halves[p].meets_head = count_took_q ?
+            (window_q[p].match_next || window_q[p].behind_next) :
             (window_q[p].match || window_q[p].behind);
         // Behind a take of the last cycle the entry after the head is not known.
-        meets_next = count_took_q || window_q[p].match_next || window_q[p].behind_next;
-      end else begin
-        present = count_flight_valid_q[p-WINDOW];
-        sof = count_flight_sof_q[p-WINDOW];
-        eof = count_flight_eof_q[p-WINDOW];
-        cut = 1'b0;
-        first = ((p - WINDOW) % 2 == 0);
-        arrival = (p >= WINDOW + 2) ? 3'd2 : 3'd1;
-        equal_head = count_took_q ? (count_flight_next_q[2*(p-WINDOW)+:2] == 2'b01) :
+        rest_halves[p].meets_next = count_took_q || window_q[p].match_next ||
+            window_q[p].behind_next;
+      end else if (p < WALK_HALVES) begin
+        rest_halves[p].present = count_flight_valid_q[p-WINDOW];
+        rest_halves[p].sof = count_flight_sof_q[p-WINDOW];
+        rest_halves[p].eof = count_flight_eof_q[p-WINDOW];
+        rest_halves[p].first = ((p - WINDOW) % 2 == 0);
+        rest_halves[p].arrival = (p >= WINDOW + 2) ? 2'd2 : 2'd1;
+        rest_halves[p].equal_head = count_took_q ?
+            (count_flight_next_q[2*(p-WINDOW)+:2] == 2'b01) :
             (count_flight_head_q[2*(p-WINDOW)+:2] == 2'b01);
-        meets_head = count_took_q ? (count_flight_next_q[2*(p-WINDOW)+:2] != '0) :
+        rest_halves[p].meets_head = count_took_q ? (count_flight_next_q[2*(p-WINDOW)+:2] != '0) :
             (count_flight_head_q[2*(p-WINDOW)+:2] != '0);
-        meets_next = count_took_q || (count_flight_next_q[2*(p-WINDOW)+:2] != '0);
+        rest_halves[p].meets_next = count_took_q || (count_flight_next_q[2*(p-WINDOW)+:2] != '0);
+      end
+    end
+  end
+
+  // Starting state
+  always_comb begin
+    walk_first = '0;
+    walk_first.kind = count_open_q ? REST_NODESC : count_bound_q ? REST_BOUND : REST_PLAIN;
+    walk_first.counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
+    walk_first.need_v = bound_need_v;
+    walk_first.ends = count_left_q;
+    walk_first.known = 2'b11;
+  end
+
+  // One chunk of the walk
+  always_comb begin
+    walk_t walk;
+    rest_half_t half;
+    logic [2:0] slot;
+    logic count;
+
+    walk = walk_q;
+    walk_chunk_beats = '0;
+    for (int j = 0; j < WALK_CHUNK; j++) begin
+      half  = walk_halves_q[j];
+      slot  = '0;
+      count = 1'b0;
+
+      // Stored beats
+      if (half.stored) begin
+        if (walk.kind == REST_NODESC) begin
+          walk_chunk_beats = walk_chunk_beats + (WIN_W + 2)'(walk_stored_beats_q);
+        end
+        if (!walk_stored_clear_q || (walk.kind != REST_NODESC && walk.kind != REST_PLAIN)) begin
+          walk.kind = REST_HELD;
+        end
       end
 
-      if (present) begin
+      if (half.present) begin
         // Frame start
-        if (sof && kind != REST_HELD) begin
-          u_walked = 1'b0;
-          if (head_taken ? !meets_next : !meets_head) begin
-            kind = REST_NODESC;
-          end else if (!head_taken && equal_head) begin
-            kind = REST_BOUND;
-            head_taken = 1'b1;
-            need_v = count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
-            ends = 2'b00;
-            known = 2'b11;
-            run_start = count_took_q ? count_next_fresh_q : count_head_fresh_q;
+        if (half.sof && walk.kind != REST_HELD) begin
+          walk.u_walked = 1'b0;
+          if (walk.head_taken ? !half.meets_next : !half.meets_head) begin
+            walk.kind = REST_NODESC;
+          end else if (!walk.head_taken && half.equal_head) begin
+            walk.kind = REST_BOUND;
+            walk.head_taken = 1'b1;
+            walk.need_v = walk_bind_need_v_q;
+            walk.ends = 2'b00;
+            walk.known = 2'b11;
+            walk.run_start = walk_bind_fresh_q;
           end else begin
-            kind = REST_HELD;
+            walk.kind = REST_HELD;
           end
         end
 
         // Step of the bound frame
         // A third step would fall in the reset, whatever its halves.
-        if (kind == REST_BOUND && !known[0]) begin
-          kind = REST_HELD;
+        if (walk.kind == REST_BOUND && !walk.known[0]) begin
+          walk.kind = REST_HELD;
         end
-        if (kind == REST_BOUND) begin
-          if (u_walked || !need_v[0]) begin
-            slot = last_slot + 3'd1;
-            if (arrival + 3'(run_start && !first) > slot) begin
-              slot = arrival + 3'(run_start && !first);
+        if (walk.kind == REST_BOUND) begin
+          if (walk.u_walked || !walk.need_v[0]) begin
+            slot = walk.last_slot + 3'd1;
+            if (3'(half.arrival) + 3'(walk.run_start && !half.first) > slot) begin
+              slot = 3'(half.arrival) + 3'(walk.run_start && !half.first);
             end
             if (slot > SLOT_DUE) begin
-              kind = REST_HELD;
+              walk.kind = REST_HELD;
             end else begin
-              kind = ends[0] ? REST_PLAIN : REST_BOUND;
-              last_slot = slot;
+              walk.kind = walk.ends[0] ? REST_PLAIN : REST_BOUND;
+              walk.last_slot = slot;
             end
-            need_v = {1'b0, need_v[1]};
-            ends = {1'b0, ends[1]};
-            known = {1'b0, known[1]};
-            run_start = 1'b0;
-            u_walked = 1'b0;
+            walk.need_v = {1'b0, walk.need_v[1]};
+            walk.ends = {1'b0, walk.ends[1]};
+            walk.known = {1'b0, walk.known[1]};
+            walk.run_start = 1'b0;
+            walk.u_walked = 1'b0;
           end else begin
-            u_walked = 1'b1;
+            walk.u_walked = 1'b1;
           end
         end
 
-        rest_counts[p] = (kind == REST_NODESC) && (first || !counted);
-        counted = rest_counts[p] || (!first && counted);
+        count = (walk.kind == REST_NODESC) && (half.first || !walk.counted);
+        walk_chunk_beats = walk_chunk_beats + (WIN_W + 2)'(count);
+        walk.counted = count || (!half.first && walk.counted);
 
-        if (cut || (eof && kind == REST_BOUND)) begin
-          kind = (kind == REST_HELD) ? REST_HELD : REST_PLAIN;
+        if (half.cut || (half.eof && walk.kind == REST_BOUND)) begin
+          walk.kind = (walk.kind == REST_HELD) ? REST_HELD : REST_PLAIN;
+        end
+      end
+    end
+    walk_next = walk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= '0;
+      walk_bind_need_v_q <= '0;
+      walk_bind_fresh_q <= 1'b0;
+      walk_stored_clear_q <= 1'b0;
+      walk_stored_beats_q <= '0;
+      walk_left_q <= '0;
+      walk_done_q <= 1'b0;
+      walk_sum_q <= '0;
+    end else begin
+      walk_done_q <= (walk_left_q == 1);
+      if (walk_start) begin
+        walk_q <= walk_first;
+        walk_bind_need_v_q <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+        walk_bind_fresh_q <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
+        walk_stored_clear_q <= count_stored_clear_q;
+        walk_stored_beats_q <= count_stored_beats_q;
+        walk_left_q <= ($clog2(WALK_STEPS + 1))'(WALK_STEPS);
+        walk_sum_q <= '0;
+      end else if (walk_left_q != '0) begin
+        walk_q <= walk_next;
+        walk_left_q <= walk_left_q - 1'b1;
+        walk_sum_q <= walk_sum_q + walk_chunk_beats;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < WALK_PADDED; p++) begin
+        walk_halves_q[p] <= '0;
+      end
+    end else if (walk_start) begin
+      walk_halves_q <= rest_halves;
+    end else if (walk_left_q != '0) begin
+      for (int p = 0; p < WALK_PADDED; p++) begin
+        if (p + WALK_CHUNK < WALK_PADDED) begin
+          walk_halves_q[p] <= walk_halves_q[p+WALK_CHUNK];
+        end else begin
+          walk_halves_q[p] <= '0;
         end
       end
     end
   end
 
-  always_comb begin
-    reset_beats = (WIN_W + 2)'(rest_stored);
-    for (int p = 0; p < WINDOW + 4; p++) begin
-      reset_beats = reset_beats + (WIN_W + 2)'(rest_counts[p]);
-    end
-    if (!count_srst_q || srst_q) begin
-      reset_beats = '0;
-    end
-  end
+  assign reset_beats = walk_done_q ? walk_sum_q : '0;
 
   assign nodesc_total = (WIN_W + 3)'(nodesc_owed_q) + (WIN_W + 3)'(nodesc_beats) +
       (WIN_W + 3)'(reset_beats);
@@ -729,6 +813,11 @@ module pfc_rmrx_bind #(
   a_owed_room :
   assert property (@(posedge clk) disable iff (!rst_n) !nodesc_total[WIN_W+2])
   else $error("pfc_rmrx_bind: NO_DESC beats owed overflow");
+
+  // A second soft reset within the walk would lose the beats of the first.
+  a_walk_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_left_q == '0)
+  else $error("pfc_rmrx_bind: soft reset during the NO_DESC walk");
 
   a_left_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bound_left))
