@@ -358,6 +358,41 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 8 min 55 s
      - 0.35 GB
      - as above
+   * - ``pfc_syn_rmrx``
+     - main at 21329f7 (NO_DESC count at a soft reset over the window and
+       the arrival stages)
+     - 22,784 (3)
+     -
+     - -88.4
+     -
+     -
+     - as above
+   * - ``pfc_syn_rmrx``
+     - main at bd561b4 (OVERRUN at a soft reset and the frame start behind
+       the window together)
+     - 23,321 (3)
+     -
+     - +54.6
+     - 4 min 5 s
+     - 0.35 GB
+     - as above
+   * - ``pfc_syn_rmrx``
+     - d0fb977 (NO_DESC reset count walking the steps ahead and the stored
+       beats, in one cycle)
+     - 26,742 (3)
+     -
+     - -1,698.9
+     - 3 min 32 s
+     - 0.36 GB
+     - as above
+   * - ``pfc_syn_rmrx``
+     - main at 0369167 (the same walk over five cycles)
+     - 26,520 (3)
+     - 3,367
+     - +236.3
+     - 1 min 55 s
+     - 0.36 GB
+     - as above
    * - ``pfc_syn_rmrx`` at 32 lanes
      - half store, need-v bits registered
      - 35,916 (10)
@@ -373,6 +408,38 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - +8.4
      -
      -
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - main at 21329f7
+     - 31,153 (10)
+     -
+     - +45.8
+     - 2 min 52 s
+     - 0.37 GB
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - main at bd561b4
+     - 32,180 (10)
+     -
+     - +112.2
+     - 1 min 54 s
+     - 0.38 GB
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - d0fb977 (reset walk in one cycle)
+     - 35,221 (10)
+     -
+     - -1,698.9
+     - 2 min 3 s
+     - 0.38 GB
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - main at 0369167
+     - 35,007 (10)
+     - 5,353
+     - +259.8
+     - 1 min 42 s
+     - 0.38 GB
      - as above
    * - ``pfc_top_layout``
      - main at 6cf154b (RAM wrappers with the ``READ_HOLD`` parameter,

@@ -142,13 +142,13 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
 | Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
 | CI run time | about half an hour | 35 min 37 s for one whole `bash .ci/run` on a clean clone of 5d83425 with an empty HOME and 8 cores, the last minutes of a full synthesis on the same machine; later commits change documents only | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass on the final RTL (e2455ac), in 10 min 13 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167), in 5 min 23 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); 52 frame starts could bind or not by the slot of their comparison, 14 beats had no known slot and were timed by the trace checker only; no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (e2455ac), in 11 min 50 s with `JOBS=3 BUILD_PARALLEL=2`, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +8.4 ps, 30,538 cells and 10 macros (the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | -70.2 ps and 22,138 cells (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis on the final RTL (e2455ac), 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
+| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +259.8 ps, 35,007 cells and 10 macros on the final RTL (0369167; the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +236.3 ps and 26,520 cells on the final RTL (0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +994.5 ps after synthesis on the final RTL (e2455ac), 133,521 standard cells and 146 macros | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908, then `pfc_bist` 43,543 and `pfc_rmrx` 28,567 (at 6cf154b) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,381.9 ps in `pfc_sched`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` has no routed result yet and `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
@@ -157,8 +157,9 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
-through the LLR input's decision stage moves by a few hundred ps between
-runs of unchanged RTL.
+through the LLR input's decision stage moves by up to about 200 ps between
+small changes of the RTL (from -88.4 ps to +141.7 ps at the layout
+configuration between two of them).
 
 ### Tail extension
 
@@ -187,15 +188,15 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input misses 333 MHz by 70.2 ps alone at the layout
-  configuration after two attempts on the rebuilt unit (-163.7 ps, then
-  -70.2 ps), and it is 22,138 cells there against an aim of 10,000. It
-  meets the clock at 32 lanes by 8.4 ps. The worst path runs from the
-  `dec_head_valid` input through the tag compares of `pfc_rmrx_bind` and
-  the decision into the window count. Tags and their compares still ride
-  in the window, and they take most of the cells. The frame-start queue,
-  which would hold them outside the loop and let a drop run jump over
-  several frames with no descriptor, is not built.
+- The LLR input is 26,520 cells alone at the layout configuration
+  against an aim of 10,000. It has missed the aim on every attempt
+  (30,780 cells before the rebuild, 22,138 after it, and more since the
+  NO_DESC count at a soft reset walks the steps ahead). Tags and their compares still ride in the window, and
+  the window and buffer state of `pfc_rmrx_buf` take most of the cells.
+  The frame-start queue, which would hold the tags outside the window and
+  let a drop run jump over several frames with no descriptor, is not
+  built. The unit meets 333 MHz at both configurations (+236.3 ps and
+  +259.8 ps).
 - A drop run over several frames with stale tags in a row costs the next
   bound step a slot, which UNDERRUN counts and the wait field carries
   (tb_pfc_rmrx `stale_bursts_packed`, `stale_bursts_jitter` and
@@ -237,6 +238,12 @@ These are open today. Each stays listed until it is fixed.
   the earliest slot of the last of those comparisons. The specification
   gives those slots a lower bound only, so it does not decide this case,
   and `small_dec_nodesc_lost` keeps its resets clear of it.
+- The NO_DESC count at a decoder soft reset is walked over five cycles
+  from a copy taken in the first cycle of the reset, and its beats are
+  counted six cycles after the reset starts. A second soft reset that
+  starts before the walk ends would lose the first one's beats. It needs
+  two register writes within those cycles, and assertion `a_walk_alone`
+  flags it. No test drives it.
 - At a decoder soft reset, the younger of the two beats in the arrival
   stages is decided for OVERRUN as if the next cycle consumed the next step
   of the bound frame. When no frame is bound then, the beat counts as
