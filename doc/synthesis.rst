@@ -913,8 +913,9 @@ Layout results
 
 Cells are standard cells after synthesis, with macros apart. They are
 from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
-except for ``pfc_tbl`` and ``pfc_sched``, whose counts are from their
-runs on bbe56f4 (the RTL of 9695550), and ``pfc_enc``, ``pfc_dout`` and
+except for ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
+9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
+on 21329f7, and ``pfc_enc``, ``pfc_dout`` and
 ``pfc_regs``, whose counts and routed figures are from their runs on
 378a330 (the RTL of e2455ac, which is also the RTL of these units in the
 final build). The routed figures are from
@@ -930,10 +931,10 @@ machine shared with a full synthesis and other jobs (load average between
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 ``pfc_dec_core``  45,908  120     failed
-``pfc_bist``      43,543  0       not run
+``pfc_bist``      31,592  0       not routed
 ``pfc_rmrx``      28,567  1       not run
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
-``pfc_sched``     20,324  2       stopped
+``pfc_sched``     20,324  2       +1,381.9  +125.0   +1,909.3  +65.0    0    3,396    33%    85 min    7.9 GB
 ``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
 ``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0             34%    29 min    2.4 GB
 ``pfc_dout``      5,446   1       +2,118.2  +31.9    +2,288.2  +26.6    0    1,122    33%    28 min    3.4 GB
@@ -965,14 +966,13 @@ builds (load average about 11 on 8 cores). CTS added 126, 410 and 255 hold
 buffers. As in the other blocks, the worst WC setup and hold paths are the
 recovery and removal checks from ``rst_n``.
 
-``pfc_sched`` went through floorplan, placement, CTS (2,118 hold
-buffers) and global route, where its worst slack with estimated
-parasitics was +969.1 ps for setup at WC and +48.0 ps for hold (the
-removal check from ``rst_n`` at BC). Its run was stopped 24 minutes into
-detailed routing, at 70% of the router's first pass with 1,869
-violations found so far, because the machine time ran out, so it has no
-routed result. ``pfc_enc`` was started after it and stopped in global
-route for the same reason, and was later routed in full as above.
+``pfc_sched`` was routed in full on 21329f7, whose RTL of the unit is
+that of the final build, in one pass. CTS added 2,118 hold buffers, and
+the router needed four iterations after its first pass (4,758 violations
+after the first pass, 0 after the last). As in the other blocks, the worst
+WC setup and hold paths are the recovery and removal checks from
+``rst_n``. An earlier run on bbe56f4 was stopped in detailed routing when
+the machine time ran out.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
@@ -987,10 +987,11 @@ legalization the same window as placement. No run of ``pfc_dec_core``
 has used it yet. A run with 10 um halos was started and stopped after
 floorplan to free the machine for the CI run, so it has no result.
 
-``pfc_bist`` and ``pfc_rmrx`` have not been placed and routed yet.
-``pfc_rmrx`` was being reworked, and ``pfc_bist`` did not fit in the
-machine time, because two layout runs never share a machine and
-``pfc_bist`` needs about 18 GB free. Every block is within the
+``pfc_rmrx`` has not been placed and routed since its rebuild, because it
+was being reworked. ``pfc_bist`` (31,592 cells on 21329f7) went through
+placement, CTS and global route, and its run was in detailed routing
+(about 7,500 violations after the router's first pass) when the machine
+time ran out, so it has no routed result. Every block is within the
 55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
 against 161,246 for the whole layout build, whose hierarchy is kept
 differently.
