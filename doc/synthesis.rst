@@ -551,25 +551,27 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-On the final RTL (e2455ac), ``make synth-layout`` gives 133,521 standard
-cells and 146 macros (29,958 um2) and meets 333 MHz at WC with +994.5 ps
-and no failing endpoint. The worst path runs from the take flag of
-``pfc_rmrx_chain`` into the completion-queue backlog of ``pfc_sched``. The
-hold slack at BC before clock tree synthesis is -2.3 ps, as in every
-earlier run. The target took 13 min 5 s on a shared machine with a
-0.64 GB peak. By kept module below ``u_top``:
+On the final RTL (0369167), ``make synth-layout`` gives 139,309 standard
+cells and 146 macros (30,618 um2) and meets 333 MHz at WC with +905.3 ps
+and no failing endpoint. The worst path runs from the window count of
+``pfc_rmrx_buf`` into an event counter of ``pfc_regs``. The hold slack at
+BC before clock tree synthesis is -2.3 ps, as in every earlier run. The
+flow's synthesis took 7 min 56 s on a shared machine with a 0.65 GB peak.
+At e2455ac the same target gave 133,521 cells and +994.5 ps, and at
+21329f7 132,040 cells and +842.9 ps. By kept module below ``u_top`` on the
+final RTL:
 
 =====================  ===========  =======
 Unit                   Cells        Macros
 =====================  ===========  =======
-``pfc_dproc`` 0        20,200       61
-``pfc_dproc`` 1        20,363       61
-``pfc_gng``            23,953       0
-``pfc_rmrx``           18,943       3
+``pfc_dproc`` 0        20,058       61
+``pfc_dproc`` 1        20,593       61
+``pfc_gng``            23,787       0
+``pfc_rmrx``           25,292       3
 ``pfc_sched``          20,566       2
 ``pfc_tbl``            4,137        16
-glue in ``pfc_top``    25,359       3
-total                  133,521      146
+glue in ``pfc_top``    24,876       3
+total                  139,309      146
 =====================  ===========  =======
 
 Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
@@ -600,7 +602,7 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-The default build on the final RTL (e2455ac) meets 333 MHz at WC after
+The default build at e2455ac, the last run of ``make synth``, meets 333 MHz at WC after
 synthesis with +319.7 ps and no failing endpoint. It has 2,184,653
 standard cells and 2,680 macros, and the LLR input is 30,361 of them
 (84,361 before its rebuild). The worst path still runs from the window

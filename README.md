@@ -149,7 +149,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +259.8 ps, 35,007 cells and 10 macros on the final RTL (0369167; the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +236.3 ps and 26,520 cells on the final RTL (0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +994.5 ps after synthesis on the final RTL (e2455ac), 133,521 standard cells and 146 macros | `make synth-layout` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,381.9 ps in `pfc_sched`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` has no routed result yet and `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (e2455ac); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
@@ -238,6 +238,13 @@ These are open today. Each stays listed until it is fixed.
   the earliest slot of the last of those comparisons. The specification
   gives those slots a lower bound only, so it does not decide this case,
   and `small_dec_nodesc_lost` keeps its resets clear of it.
+- tb_pfc_rmrx seeds 22, 38 and 56 fail in `soft_reset`, where NO_DESC
+  ends one to three beats above the testbench model after the decoder soft
+  resets. The NO_DESC count at a soft reset walked in one cycle (d0fb977)
+  passed these seeds but missed 333 MHz by 1.7 ns, so the walk over five
+  cycles that replaced it does not yet give the same count in every case.
+  The seeds are listed as known issues. Every top-level scenario,
+  including the NO_DESC soft-reset scenarios, passes.
 - The NO_DESC count at a decoder soft reset is walked over five cycles
   from a copy taken in the first cycle of the reset, and its beats are
   counted six cycles after the reset starts. A second soft reset that
