@@ -933,7 +933,7 @@ machine shared with a full synthesis and other jobs (load average between
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 ``pfc_dec_core``  45,908  120     failed
-``pfc_bist``      31,592  0       not routed
+``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
 ``pfc_rmrx``      28,567  1       not run
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
 ``pfc_sched``     20,324  2       +1,381.9  +125.0   +1,909.3  +65.0    0    3,396    33%    85 min    7.9 GB
@@ -989,11 +989,14 @@ legalization the same window as placement. No run of ``pfc_dec_core``
 has used it yet. A run with 10 um halos was started and stopped after
 floorplan to free the machine for the CI run, so it has no result.
 
+``pfc_bist`` was routed in full on 21329f7, whose RTL of the unit is that
+of the final build. Its run was stopped once in detailed routing and
+resumed from CTS, and the run time counts each step once. CTS added 2,434
+hold buffers, and the router needed four iterations after its first pass
+(7,469 violations after the first pass, 0 after the last).
+
 ``pfc_rmrx`` has not been placed and routed since its rebuild, because it
-was being reworked. ``pfc_bist`` (31,592 cells on 21329f7) went through
-placement, CTS and global route, and its run was in detailed routing
-(about 7,500 violations after the router's first pass) when the machine
-time ran out, so it has no routed result. Every block is within the
+was being reworked. Every block is within the
 55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
 against 161,246 for the whole layout build, whose hierarchy is kept
 differently.
@@ -1020,13 +1023,13 @@ The testbench drives the netlist 0.5 ns after its own edge and clocks it
 0.1 ns late, so that the cycle numbers of the trace are those of the RTL
 testbench. Planned sink stalls (``sink.txt``) are not supported.
 
-On the netlist of the final RTL (e2455ac), both checks pass. ``make
-gate-reset`` finds every control output known in all 1,661 cycles after
-``rst_n`` is released (229 s), and LAT_DEC_PORT reads 94, which is L = 84
+On the netlist of the final RTL (0369167), both checks pass, as they did
+on e2455ac. ``make gate-reset`` finds every control output known in all
+1,661 cycles after ``rst_n`` is released (666 s on a loaded machine), and LAT_DEC_PORT reads 94, which is L = 84
 at the layout build plus D_RX and D_OUT. ``s_axil_rdata`` has unknown bits
 in 402 cycles, which the check allows because it is a data output read
 only with RVALID. ``make gate-scenario`` runs ``small_dec_active`` to its
-end (2,670 cycles, no X) in 341 s, and the model checks its 266 coded
+end (2,670 cycles, no X) in 378 s, and the model checks its 266 coded
 beats, 218 decoded beats and their latencies. The LLR input now resets
 the control records its decision reads, which removed the X of the run
 below.
@@ -1072,8 +1075,7 @@ Known issues
 Not run
 -------
 
-- Placement and routing of ``pfc_bist``, ``pfc_rmrx``,
-  ``pfc_dout`` and ``pfc_regs`` (see Layout results for the blocks that
-  were run).
+- Placement and routing of ``pfc_rmrx`` since its rebuild, and a routed
+  run of ``pfc_dec_core`` (see Layout results).
 - ``syn/paths.sh`` on the netlist of e9ab2ef.
 - ``syn/paths.sh`` on the layout netlist of the final RTL.

@@ -137,11 +137,11 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 74 of 80 passed on the four CI builds in the last full run, and the 6 NO_DESC soft-reset scenarios that failed there pass on the present RTL, run alone with the other NO_DESC and decoder reset scenarios; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 (three stale-frame scenarios listed as known issues) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 106 rows: 94 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench | `make mutants`, with each proof run by `python3 dv/mutants/prove_equivalent.py` as `dv/mutants/equivalent.tsv` gives it |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 649 of 649 (100%) and branches 918 of 920 (99.8%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each | `make test coverage-report` |
-| Cover points of the test plan | all hit | 41 of 41 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and the six refused test-path writes. The 12 points added since, for the same writes with only ENC_SRST or only DEC_SRST set, are hit by top `lanes1_regs` and have not yet been through a full report | `make test coverage-report` |
-| CI run time | about half an hour | 35 min 37 s for one whole `bash .ci/run` on a clean clone of 5d83425 with an empty HOME and 8 cores, the last minutes of a full synthesis on the same machine; later commits change documents only | `bash .ci/run` |
+| Top-level tests | all pass | 95 of 98 pass on the four CI builds on the final RTL (0369167), and 3 stale-frame scenarios fail as listed known issues (`small_dec_stale_burst`, `small_dec_half_frames`, `lanes1_dec_half_frames`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with its three stale-frame scenarios and those seeds listed as known issues | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 107 rows: 95 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 675 of 675 (100%) and branches 999 of 1,002 (99.7%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the three missed branches are in `pfc_rmrx_bind` (1) and `pfc_rmrx_step` (2) | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| CI run time | about half an hour | 22 min 19 s for one whole `bash .ci/run` on a clean clone of 35885ff with an empty HOME and 8 cores, with a testbench build and its simulations on two cores of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167), in 5 min 23 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); 52 frame starts could bind or not by the slot of their comparison, 14 beats had no known slot and were timed by the trace checker only; no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (0369167), in 4 min 59 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
@@ -151,8 +151,8 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,381.9 ps in `pfc_sched`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_bist` has no routed result yet and `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (e2455ac); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (0369167); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
@@ -208,18 +208,17 @@ These are open today. Each stays listed until it is fixed.
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
-- CI takes about 36 minutes on 8 cores, a little over its half-hour aim.
-  Below 8 cores its targets run one after another and take longer.
+- Below 8 cores the CI targets run one after another and take longer than
+  the 22 minutes measured on 8 cores.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
-  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_enc`, `pfc_dout`
-  and `pfc_regs` are routed clean at both corners. `pfc_dec_core` failed
+  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_enc`,
+  `pfc_dout` and `pfc_regs` are routed clean at both corners. `pfc_dec_core` failed
   twice: detailed placement left 8 resizer buffers without a site in
   pockets between macro halos, and with a wider placement window the clock
   tree's own legalization left 5 clock buffers without a site.
   `syn/pnr/cts.tcl` now widens that legalization's window too, but no run
-  has used it. `pfc_bist` (31,592 cells after synthesis) has no routed
-  result yet, and `pfc_rmrx` has not been run since its rebuild. A path
+  has used it. `pfc_rmrx` has not been run since its rebuild. A path
   that runs through two blocks is timed only in the whole layout build
   after synthesis.
 - At a decoder soft reset, NO_DESC counts a beat still in flight that was
@@ -239,12 +238,14 @@ These are open today. Each stays listed until it is fixed.
   gives those slots a lower bound only, so it does not decide this case,
   and `small_dec_nodesc_lost` keeps its resets clear of it.
 - tb_pfc_rmrx seeds 22, 38 and 56 fail in `soft_reset`, where NO_DESC
-  ends one to three beats above the testbench model after the decoder soft
-  resets. The NO_DESC count at a soft reset walked in one cycle (d0fb977)
-  passed these seeds but missed 333 MHz by 1.7 ns, so the walk over five
-  cycles that replaced it does not yet give the same count in every case.
-  The seeds are listed as known issues. Every top-level scenario,
-  including the NO_DESC soft-reset scenarios, passes.
+  ends one to three beats above the testbench model. The walk over five
+  cycles finds the same beats as the one-cycle walk it replaced, which
+  missed 333 MHz by 1.7 ns, but it counts them six cycles after the reset
+  starts. The bench counts every NO_DESC pulse from 2 to 6 cycles after the
+  reset as the next stream's, so these beats show as extra. The bench must
+  wait for the walk, or the model must place those pulses. The seeds are
+  listed as known issues. Every NO_DESC soft-reset scenario at the top
+  level passes, because the host reads the counter later.
 - The NO_DESC count at a decoder soft reset is walked over five cycles
   from a copy taken in the first cycle of the reset, and its beats are
   counted six cycles after the reset starts. A second soft reset that
