@@ -359,7 +359,11 @@ yet, and their tests run against the window design that remains.
        planned, saves the slot.
      - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed``,
        ``stale_bursts_jitter`` and ``bind_stale_packed`` fail and are
-       listed as known issues)
+       listed as known issues), and scenarios ``small_dec_stale_lost``,
+       ``small_dec_stale_burst`` and ``small_dec_half_frames`` with their
+       ``lanes1_`` versions, of which ``small_dec_stale_burst`` and both
+       ``half_frames`` scenarios fail for this cause and are listed as
+       known issues
    * - DR-24
      - A small frame-start queue. One-step frames at rate 2/3 can be a
        single half, two can arrive in a beat, and about 40 frame starts
