@@ -13,7 +13,8 @@ import pfc_model as pm  # noqa: E402
 
 RATES = ("1/2", "2/3", "3/4", "4/5")
 LENGTH_LIMIT = (1 << 24) - 1
-STALL_CLASSES = ((1, 1, "1"), (2, 9, "2 to 9"), (10, 99, "10 to 99"), (100, None, "100 or more"))
+STALL_CLASSES = ((1, 1, "1 cycle"), (2, 9, "2 to 9 cycles"), (10, 99, "10 to 99 cycles"),
+                 (100, None, "100 or more cycles"))
 BIST_CONFIG = ("BIST_CTRL", "BIST_PRBS_SEED", "BIST_MARKER", "BIST_GNG_SEED", "BIST_LB_K", "BIST_LB_KSIGMA")
 REFUSED_WHEN = ("outside soft reset", "with only ENC_SRST", "with only DEC_SRST")
 EVENTS = {
@@ -40,7 +41,7 @@ def cover_point_names():
     names += ["descriptor refused with the queue full"]
     names += [f"{register} write refused {when}" for when in REFUSED_WHEN for register in BIST_CONFIG]
     names += ["encoder soft reset in mid-frame", "decoder soft reset in mid-frame", "hard reset under traffic"]
-    names += [f"sink stall of {label} cycles" for _, _, label in STALL_CLASSES]
+    names += [f"sink stall of {label}" for _, _, label in STALL_CLASSES]
     names += ["modem backpressure on coded out"]
     return names
 
@@ -168,7 +169,7 @@ def replay(case, trace, cfg):
     for length in runs_of(checker.trace, "DSTALL"):
         for low, high, label in STALL_CLASSES:
             if length >= low and (high is None or length <= high):
-                hits[f"sink stall of {label} cycles"] += 1
+                hits[f"sink stall of {label}"] += 1
     if any(name == "CSTALL" for _, _, _, name, _ in checker.trace):
         hits["modem backpressure on coded out"] += 1
     return hits
