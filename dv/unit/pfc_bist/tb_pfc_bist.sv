@@ -779,6 +779,73 @@ module tb_pfc_bist;
     chk_en = 1'b0;
   endtask
 
+  task automatic send_dec_beat(input logic [LANES-1:0] data, input bit sof, input bit err,
+                               input logic [WAIT_W-1:0] wait_field, input logic [15:0] tag,
+                               input bit last);
+    @(negedge clk);
+    m_dec_tvalid = 1'b1;
+    m_dec_tready = 1'b1;
+    m_dec_tdata = data;
+    m_dec_tuser = '0;
+    m_dec_tuser[1] = sof;
+    m_dec_tuser[2] = err;
+    m_dec_tuser[3+:WAIT_W] = wait_field;
+    m_dec_tuser[15+:16] = tag;
+    m_dec_tlast = last;
+    @(negedge clk);
+    m_dec_tvalid = 1'b0;
+    m_dec_tready = 1'b0;
+    m_dec_tlast  = 1'b0;
+  endtask
+
+  // FRAMES CLOSED EARLY
+  // Three frames of one vector case. The first two end on their last data
+  // step with TLAST and err (one wrong lane, then none, with wait 4094), which
+  // is compared. The third ends on a closing beat, which is not.
+  task automatic test_early_close();
+    prbs_case_t entry;
+    logic [LANES-1:0] flip;
+    entry = prbs_cases[0];
+    flip  = LANES'(1) << (LANES - 1);
+    @(negedge clk);
+    dec_srst = 1'b1;
+    @(negedge clk);
+    prbs_sel = 2'(entry.sel);
+    prbs_seed = entry.seed;
+    chk_en = 1'b1;
+    @(negedge clk);
+    dec_srst = 1'b0;
+    pulse_clear();
+
+    for (int step = 0; step < 4; step++) begin
+      send_dec_beat(entry.steps[step] ^ (step == 3 ? flip : '0), step == 0, step == 3,
+                    WAIT_W'(step), entry.tag, step == 3);
+    end
+    for (int step = 0; step < 2; step++) begin
+      send_dec_beat(entry.steps[step], step == 0, step == 1, step == 1 ? '1 - WAIT_W'(1) : '0,
+                    entry.tag, step == 1);
+    end
+    for (int step = 0; step < 3; step++) begin
+      send_dec_beat(entry.steps[step], step == 0, 1'b0, '0, entry.tag, 1'b0);
+    end
+    send_dec_beat('0, 1'b0, 1'b1, '1, entry.tag, 1'b1);
+
+    repeat (STAT_DELAY) @(negedge clk);
+    take_snapshot();
+    if (snap_bits !== 48'(9 * LANES) || snap_errors !== 48'd1 || snap_frames !== 48'd3) begin
+      fail($sformatf(
+           "frames closed early: bits %0d errors %0d frames %0d, expected %0d 1 3",
+           snap_bits,
+           snap_errors,
+           snap_frames,
+           9 * LANES
+           ));
+    end
+    if (chk_in_frame) fail("frame still open after a closing beat");
+    $display("frames closed early: last data steps compared, closing beat skipped");
+    chk_en = 1'b0;
+  endtask
+
   // A soft reset of either path drops loopback beats in flight
   task automatic test_loopback_flush();
     for (int path = 0; path < 2; path++) begin
@@ -809,6 +876,7 @@ module tb_pfc_bist;
     if (all_compared_err_steps == 0) fail("no err beat of a frame closed early was compared");
     test_snapshot_timing();
     test_checker_reset_edge();
+    test_early_close();
     test_block_loopback();
     lb_en = 1'b1;
     test_loopback_flush();
