@@ -842,7 +842,8 @@ module tb_pfc_bist;
            ));
     end
     if (chk_in_frame) fail("frame still open after a closing beat");
-    $display("frames closed early: last data steps compared, closing beat skipped");
+    $display("frames closed early: %0d bits, %0d errors, %0d errored frames", snap_bits,
+             snap_errors, snap_frames);
     chk_en = 1'b0;
   endtask
 
