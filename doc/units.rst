@@ -137,9 +137,8 @@ pfc_rmrx to pfc_dec_core and pfc_time
   of the reset we capture the window as the last decision left it, the
   flags of the arrival stages and the frame-start flags that pfc_rmrx_buf
   keeps in flops beside the buffer RAM. The walk is too deep for one
-  cycle, so it takes four halves a cycle from this copy, and its sum joins
-  the owed NO_DESC beats six cycles later. A second soft reset
-  must not start before then, which an assertion checks. We walk
+  cycle, so it takes four halves a cycle from this copy, and the beats
+  found in each cycle join the owed NO_DESC beats in the next one. We walk
   the steps ahead and give each the earliest slot that the slot rule
   allows, so no more than two steps can lie ahead of a counted beat:
 
@@ -150,6 +149,15 @@ pfc_rmrx to pfc_dec_core and pfc_time
   - a frame start that may meet any other descriptor stops the walk
   - the stored beats count up to the first frame start or cut among them,
     which also stops the walk
+
+  A soft reset can start again while the walk of the last one runs. It
+  then comes at most five cycles after that one, so it finds no more than
+  the two beats taken since, at the window head and in the arrival stages.
+  We append their halves behind the running walk, which has at most two
+  chunks left by then, and the walk takes up their own starting state when
+  it reaches them. Both walks are therefore counted whole, and assertions
+  check that the appended halves neither land on halves still to be walked
+  nor come after the walk ends.
 
   A half that came through the bypass in the last cycle carries a flag,
   which replaces the slot-age compare of a run start. The window is

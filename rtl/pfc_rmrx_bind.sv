@@ -562,12 +562,22 @@ module pfc_rmrx_bind #(
 
   // The walk is too deep for one cycle. The halves and the state it starts
   // from are captured in the first cycle of the reset, and WALK_CHUNK halves
-  // are walked in each of the cycles that follow. The sum joins the owed
-  // beats a cycle after the last chunk, which only delays their pulses.
-  localparam int unsigned WALK_HALVES = WINDOW + 4;
+  // are walked in each of the cycles that follow. The beats of each chunk
+  // join the owed beats a cycle later.
+  localparam int unsigned FLIGHT_HALVES = 4;
+  localparam int unsigned WALK_HALVES = WINDOW + FLIGHT_HALVES;
   localparam int unsigned WALK_CHUNK = 4;  // halves per cycle
   localparam int unsigned WALK_STEPS = (WALK_HALVES + WALK_CHUNK - 1) / WALK_CHUNK;
   localparam int unsigned WALK_PADDED = WALK_STEPS * WALK_CHUNK;
+
+  // A soft reset that starts while a walk runs comes at most five cycles
+  // after the one being walked, so it finds at most the two beats taken
+  // since then, in the window head and the arrival stages. Their halves are
+  // appended behind the running walk, which by then has at most two chunks
+  // left, and the walk state is replaced by theirs when they come up.
+  localparam int unsigned LATE_WINDOW = 4;  // window halves such a reset can find
+  localparam int unsigned LATE_FROM = WALK_PADDED - LATE_WINDOW - FLIGHT_HALVES;
+  localparam int unsigned LATE_CHUNK = LATE_FROM / WALK_CHUNK;  // chunk of the first one
 
   typedef struct packed {
     logic present;
@@ -606,12 +616,23 @@ module pfc_rmrx_bind #(
   logic walk_stored_clear_q;
   logic [STORED_W-1:0] walk_stored_beats_q;
   logic [$clog2(WALK_STEPS+1)-1:0] walk_left_q;  // chunks still to walk
-  logic walk_done_q;
-  logic [WIN_W+1:0] walk_sum_q;
+  logic [WIN_W+1:0] walk_beats_q;
   logic [WIN_W+1:0] walk_chunk_beats;
+  logic walk_fresh;  // no walk runs
+  logic walk_append;  // a walk runs
+  logic walk_swap;  // an appended walk comes up in the next cycle
+  walk_t walk_load;
+  rest_half_t late_halves[LATE_WINDOW+FLIGHT_HALVES];
+  logic late_valid_q[1:LATE_CHUNK];  // an appended walk starts at that chunk
+  walk_t late_walk_q[1:LATE_CHUNK];
+  logic [1:0] late_need_v_q[1:LATE_CHUNK];
+  logic late_fresh_q[1:LATE_CHUNK];
 
-  assign rest_count = count_held_q - count_consume_q;
-  assign walk_start = count_srst_q && !srst_q;
+  assign rest_count  = count_held_q - count_consume_q;
+  assign walk_start  = count_srst_q && !srst_q;
+  assign walk_fresh  = walk_start && (walk_left_q == '0);
+  assign walk_append = walk_start && (walk_left_q != '0);
+  assign walk_swap   = (walk_left_q != '0) && late_valid_q[1];
 
   // Snapshot of the halves
   always_comb begin
@@ -738,6 +759,15 @@ module pfc_rmrx_bind #(
     walk_next = walk;
   end
 
+  // Halves of an appended walk
+  always_comb begin
+    for (int p = 0; p < LATE_WINDOW + FLIGHT_HALVES; p++) begin
+      late_halves[p] = (p < LATE_WINDOW) ? rest_halves[p] : rest_halves[WINDOW+p-LATE_WINDOW];
+    end
+  end
+
+  assign walk_load = walk_swap ? late_walk_q[1] : walk_first;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q <= '0;
@@ -746,23 +776,53 @@ module pfc_rmrx_bind #(
       walk_stored_clear_q <= 1'b0;
       walk_stored_beats_q <= '0;
       walk_left_q <= '0;
-      walk_done_q <= 1'b0;
-      walk_sum_q <= '0;
+      walk_beats_q <= '0;
     end else begin
-      walk_done_q <= (walk_left_q == 1);
-      if (walk_start) begin
-        walk_q <= walk_first;
-        walk_bind_need_v_q <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
-        walk_bind_fresh_q <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
-        walk_stored_clear_q <= count_stored_clear_q;
-        walk_stored_beats_q <= count_stored_beats_q;
-        walk_left_q <= ($clog2(WALK_STEPS + 1))'(WALK_STEPS);
-        walk_sum_q <= '0;
+      if (walk_fresh || walk_swap) begin
+        walk_q <= walk_load;
       end else if (walk_left_q != '0) begin
         walk_q <= walk_next;
-        walk_left_q <= walk_left_q - 1'b1;
-        walk_sum_q <= walk_sum_q + walk_chunk_beats;
       end
+
+      if (walk_fresh) begin
+        walk_bind_need_v_q  <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+        walk_bind_fresh_q   <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
+        walk_stored_clear_q <= count_stored_clear_q;
+        walk_stored_beats_q <= count_stored_beats_q;
+      end else if (walk_swap) begin
+        walk_bind_need_v_q <= late_need_v_q[1];
+        walk_bind_fresh_q  <= late_fresh_q[1];
+      end
+
+      if (walk_start) begin
+        walk_left_q <= ($clog2(WALK_STEPS + 1))'(WALK_STEPS);
+      end else if (walk_left_q != '0) begin
+        walk_left_q <= walk_left_q - 1'b1;
+      end
+      walk_beats_q <= (walk_left_q != '0) ? walk_chunk_beats : '0;
+    end
+  end
+
+  // Start states of appended walks, moving with their halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 1; c <= LATE_CHUNK; c++) begin
+        late_valid_q[c]  <= 1'b0;
+        late_walk_q[c]   <= '0;
+        late_need_v_q[c] <= '0;
+        late_fresh_q[c]  <= 1'b0;
+      end
+    end else if (walk_left_q != '0) begin
+      for (int c = 1; c < LATE_CHUNK; c++) begin
+        late_valid_q[c]  <= late_valid_q[c+1];
+        late_walk_q[c]   <= late_walk_q[c+1];
+        late_need_v_q[c] <= late_need_v_q[c+1];
+        late_fresh_q[c]  <= late_fresh_q[c+1];
+      end
+      late_valid_q[LATE_CHUNK]  <= walk_append;
+      late_walk_q[LATE_CHUNK]   <= walk_first;
+      late_need_v_q[LATE_CHUNK] <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+      late_fresh_q[LATE_CHUNK]  <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
     end
   end
 
@@ -771,11 +831,13 @@ module pfc_rmrx_bind #(
       for (int p = 0; p < WALK_PADDED; p++) begin
         walk_halves_q[p] <= '0;
       end
-    end else if (walk_start) begin
+    end else if (walk_fresh) begin
       walk_halves_q <= rest_halves;
     end else if (walk_left_q != '0) begin
       for (int p = 0; p < WALK_PADDED; p++) begin
-        if (p + WALK_CHUNK < WALK_PADDED) begin
+        if (walk_append && p >= LATE_FROM) begin
+          walk_halves_q[p] <= late_halves[p-LATE_FROM];
+        end else if (p + WALK_CHUNK < WALK_PADDED) begin
           walk_halves_q[p] <= walk_halves_q[p+WALK_CHUNK];
         end else begin
           walk_halves_q[p] <= '0;
@@ -784,7 +846,22 @@ module pfc_rmrx_bind #(
     end
   end
 
-  assign reset_beats = walk_done_q ? walk_sum_q : '0;
+  assign reset_beats = walk_beats_q;
+
+  // Checks of an appended walk
+  logic late_room;  // the halves it replaces are walked
+  logic late_short;  // the walk would end before it
+
+  always_comb begin
+    late_room = 1'b1;
+    for (int p = LATE_FROM + WALK_CHUNK; p < WALK_PADDED; p++) begin
+      late_room = late_room && !walk_halves_q[p].present && !walk_halves_q[p].stored;
+    end
+    late_short = 1'b0;
+    for (int c = 1; c <= LATE_CHUNK; c++) begin
+      late_short = late_short || (late_valid_q[c] && walk_left_q <= ($clog2(WALK_STEPS + 1))'(c));
+    end
+  end
 
   assign nodesc_total = (WIN_W + 3)'(nodesc_owed_q) + (WIN_W + 3)'(nodesc_beats) +
       (WIN_W + 3)'(reset_beats);
@@ -814,10 +891,21 @@ module pfc_rmrx_bind #(
   assert property (@(posedge clk) disable iff (!rst_n) !nodesc_total[WIN_W+2])
   else $error("pfc_rmrx_bind: NO_DESC beats owed overflow");
 
-  // A second soft reset within the walk would lose the beats of the first.
-  a_walk_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walk_left_q == '0)
-  else $error("pfc_rmrx_bind: soft reset during the NO_DESC walk");
+  // A soft reset during a walk leaves the running walk whole and is walked
+  // after it.
+  a_walk_late_halves :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_append |->
+      !count_stored_q && rest_count <= WIN_W'(LATE_WINDOW))
+  else $error("pfc_rmrx_bind: soft reset during the NO_DESC walk finds too many halves");
+
+  a_walk_late_room :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_append |-> !late_valid_q[LATE_CHUNK] &&
+      late_room)
+  else $error("pfc_rmrx_bind: appended NO_DESC walk overwrites the running one");
+
+  a_walk_late_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !late_short)
+  else $error("pfc_rmrx_bind: NO_DESC walk ends before an appended walk");
 
   a_left_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bound_left))
