@@ -144,6 +144,9 @@ pfc_rmrx to pfc_dec_core and pfc_time
 
   - the bound frame ends at its eof or after its last expected step, which
     pfc_rmrx_step flags when one, two or three steps are left
+  - a third step always falls in the reset, but a cut or eof in its u half
+    ends the frame before it when that step needs its v half, so the need-v
+    bits of three steps are kept for the bound frame and for each descriptor
   - a frame start with the tag of the head binds and adds its own steps,
     with the need-v bits and fresh flag of that descriptor
   - a frame start that may meet any other descriptor stops the walk

@@ -147,7 +147,7 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] consume;
   logic drop_beat;
   logic bound_open;
-  logic [1:0] bound_need_v;
+  logic [2:0] bound_need_v;
   logic [3:0] flight_valid;
   logic [3:0] flight_sof;
   logic [3:0] flight_eof;
@@ -213,7 +213,7 @@ module pfc_rmrx #(
   logic state_nodesc;
   logic nodesc_open;
   logic [2:0] bound_left;
-  logic [3:0] desc_need_v;
+  logic [5:0] desc_need_v;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;

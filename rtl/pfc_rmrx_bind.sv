@@ -38,10 +38,10 @@ module pfc_rmrx_bind #(
     input logic [$clog2(WINDOW+1)-1:0] consume,
     input logic                        nodesc_open,   // the drop goes on past this cycle
     input logic                        bound_open,    // a bound frame runs past this cycle
-    input logic [                 1:0] bound_need_v,  // of its next two steps, a cycle later
+    input logic [                 2:0] bound_need_v,  // of its next three steps, a cycle later
     input logic [                 2:0] bound_left,    // it expects one, two or three more steps
     input logic                        make_step,
-    input logic [                 3:0] desc_need_v,   // head and next entry of the last cycle
+    input logic [                 5:0] desc_need_v,   // head and next entry of the last cycle
     input logic                        head_fresh,
     input logic                        next_fresh,
     input logic [                 3:0] flight_valid,  // halves in the arrival stages
@@ -596,9 +596,9 @@ module pfc_rmrx_bind #(
     rest_e kind;
     logic counted;  // the beat of the last half walked counts
     logic [2:0] last_slot;
-    logic [1:0] need_v;  // of the next two steps of the frame walked
+    logic [2:0] need_v;  // of the next three steps of the frame walked
     logic [1:0] ends;  // that frame ends with its next step or the one after
-    logic [1:0] known;  // need_v holds these steps
+    logic [2:0] known;  // need_v holds these steps
     logic u_walked;  // the u half of a step that needs its v
     logic run_start;  // the next step starts a run
     logic head_taken;  // by a frame bound in the walk
@@ -611,7 +611,7 @@ module pfc_rmrx_bind #(
   rest_half_t walk_halves_q[WALK_PADDED];
   walk_t walk_q;
   walk_t walk_next;
-  logic [1:0] walk_bind_need_v_q;  // of a frame bound in the walk
+  logic [2:0] walk_bind_need_v_q;  // of a frame bound in the walk
   logic walk_bind_fresh_q;
   logic walk_stored_clear_q;
   logic [STORED_W-1:0] walk_stored_beats_q;
@@ -625,7 +625,7 @@ module pfc_rmrx_bind #(
   rest_half_t late_halves[LATE_WINDOW+FLIGHT_HALVES];
   logic late_valid_q[1:LATE_CHUNK];  // an appended walk starts at that chunk
   walk_t late_walk_q[1:LATE_CHUNK];
-  logic [1:0] late_need_v_q[1:LATE_CHUNK];
+  logic [2:0] late_need_v_q[1:LATE_CHUNK];
   logic late_fresh_q[1:LATE_CHUNK];
 
   assign rest_count  = count_held_q - count_consume_q;
@@ -675,7 +675,7 @@ module pfc_rmrx_bind #(
     walk_first.counted = (count_consume_q == '0) ? nodesc_half_q : nodesc_last;
     walk_first.need_v = bound_need_v;
     walk_first.ends = count_left_q;
-    walk_first.known = 2'b11;
+    walk_first.known = 3'b111;
   end
 
   // One chunk of the walk
@@ -713,7 +713,7 @@ module pfc_rmrx_bind #(
             walk.head_taken = 1'b1;
             walk.need_v = walk_bind_need_v_q;
             walk.ends = 2'b00;
-            walk.known = 2'b11;
+            walk.known = 3'b111;
             walk.run_start = walk_bind_fresh_q;
           end else begin
             walk.kind = REST_HELD;
@@ -721,7 +721,9 @@ module pfc_rmrx_bind #(
         end
 
         // Step of the bound frame
-        // A third step would fall in the reset, whatever its halves.
+        // A fourth step would fall in the reset, whatever its halves. The
+        // third one also does, but a cut or eof in its u half can end the
+        // frame before it.
         if (walk.kind == REST_BOUND && !walk.known[0]) begin
           walk.kind = REST_HELD;
         end
@@ -737,9 +739,9 @@ module pfc_rmrx_bind #(
               walk.kind = walk.ends[0] ? REST_PLAIN : REST_BOUND;
               walk.last_slot = slot;
             end
-            walk.need_v = {1'b0, walk.need_v[1]};
+            walk.need_v = {1'b0, walk.need_v[2:1]};
             walk.ends = {1'b0, walk.ends[1]};
-            walk.known = {1'b0, walk.known[1]};
+            walk.known = {1'b0, walk.known[2:1]};
             walk.run_start = 1'b0;
             walk.u_walked = 1'b0;
           end else begin
@@ -785,7 +787,7 @@ module pfc_rmrx_bind #(
       end
 
       if (walk_fresh) begin
-        walk_bind_need_v_q  <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+        walk_bind_need_v_q  <= count_took_q ? desc_need_v[5:3] : desc_need_v[2:0];
         walk_bind_fresh_q   <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
         walk_stored_clear_q <= count_stored_clear_q;
         walk_stored_beats_q <= count_stored_beats_q;
@@ -821,7 +823,7 @@ module pfc_rmrx_bind #(
       end
       late_valid_q[LATE_CHUNK]  <= walk_append;
       late_walk_q[LATE_CHUNK]   <= walk_first;
-      late_need_v_q[LATE_CHUNK] <= count_took_q ? desc_need_v[3:2] : desc_need_v[1:0];
+      late_need_v_q[LATE_CHUNK] <= count_took_q ? desc_need_v[5:3] : desc_need_v[2:0];
       late_fresh_q[LATE_CHUNK]  <= count_took_q ? count_next_fresh_q : count_head_fresh_q;
     end
   end

@@ -51,9 +51,9 @@ module pfc_rmrx_step #(
     output logic state_nodesc,
     output logic nodesc_open,  // the drop of a frame with no descriptor goes on
     output logic bound_open,  // a bound frame still expects steps after this cycle
-    output logic [1:0] bound_need_v,  // of its next two steps, valid in the next cycle
+    output logic [2:0] bound_need_v,  // of its next three steps, valid in the next cycle
     output logic [2:0] bound_left,  // it expects one, two or three more steps
-    output logic [3:0] desc_need_v,  // first two steps of the last head and next entry
+    output logic [5:0] desc_need_v,  // first three steps of the last head and next entry
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -553,8 +553,8 @@ module pfc_rmrx_step #(
   assign state_nodesc = (state_q == ST_NODESC);
   assign nodesc_open = (state_next == ST_NODESC);
   assign bound_open = (state_next == ST_BOUND);
-  assign bound_need_v = bound_need_v_q;
-  assign desc_need_v = {next_need_v_q[1:0], head_need_v_q[1:0]};
+  assign bound_need_v[1:0] = bound_need_v_q;
+  assign desc_need_v = {next_need_v_q, head_need_v_q};
   assign step_close = make_close || (make_step && close_prev);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -644,6 +644,26 @@ module pfc_rmrx_step #(
   assign bound_left = (state_q != ST_BOUND) ? 3'b000 :
       {steps_left == (LEN_W + 1)'(3), steps_left == (LEN_W + 1)'(2), steps_left == (LEN_W + 1)'(1)};
 
+  // The need-v bit of the third step ahead is registered as this cycle's
+  // decision leaves it, because a soft reset holds punct_q and the frame
+  // fields but not the need-v bits of the two steps before it.
+  logic [1:0] third_punct;
+  logic third_need_v_q;
+
+  assign third_punct = punct_after(
+      punct_after(make_step ? punct_after(f_punct, f_rate) : f_punct, f_rate), f_rate
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      third_need_v_q <= 1'b0;
+    end else begin
+      third_need_v_q <= code[f_slot].punct[f_rate][third_punct];
+    end
+  end
+
+  assign bound_need_v[2] = third_need_v_q;
+
   // STEP RECORD
 
   always_comb begin
@@ -687,6 +707,13 @@ module pfc_rmrx_step #(
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
       bound_need_v_q == table_bound_need_v)
   else $error("pfc_rmrx_step: registered need-v bits differ from the table");
+
+  a_third_need_v :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
+      third_need_v_q == code[frame_slot_q].punct[frame_rate_q][punct_after(
+      punct_after(punct_q, frame_rate_q), frame_rate_q
+  )])
+  else $error("pfc_rmrx_step: registered need-v bit of the third step differs from the table");
 
   a_head_need_v :
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |->
