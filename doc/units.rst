@@ -148,7 +148,10 @@ pfc_rmrx to pfc_dec_core and pfc_time
     ends the frame before it when that step needs its v half, so the need-v
     bits of three steps are kept for the bound frame and for each descriptor
   - a frame start with the tag of the head binds and adds its own steps,
-    with the need-v bits and fresh flag of that descriptor
+    with the need-v bits of that descriptor, and its first step starts a
+    run when the descriptor is fresh or the frame ahead ended short in the
+    walk (a chain break that the decision found before the reset, such as a
+    lost descriptor, is not seen)
   - a frame start that may meet any other descriptor stops the walk
   - the stored beats count up to the first frame start or cut among them,
     which also stops the walk

@@ -704,8 +704,12 @@ module pfc_rmrx_bind #(
 
       if (half.present) begin
         // Frame start
+        // A bound frame that ends short breaks its chain, so the next frame
+        // bound in the walk starts a run even when its descriptor is not
+        // fresh. run_start carries the break until then.
         if (half.sof && walk.kind != REST_HELD) begin
-          walk.u_walked = 1'b0;
+          walk.u_walked  = 1'b0;
+          walk.run_start = walk.run_start || (walk.kind == REST_BOUND);
           if (walk.head_taken ? !half.meets_next : !half.meets_head) begin
             walk.kind = REST_NODESC;
           end else if (!walk.head_taken && half.equal_head) begin
@@ -714,7 +718,7 @@ module pfc_rmrx_bind #(
             walk.need_v = walk_bind_need_v_q;
             walk.ends = 2'b00;
             walk.known = 3'b111;
-            walk.run_start = walk_bind_fresh_q;
+            walk.run_start = walk_bind_fresh_q || walk.run_start;
           end else begin
             walk.kind = REST_HELD;
           end
@@ -754,6 +758,7 @@ module pfc_rmrx_bind #(
         walk.counted = count || (!half.first && walk.counted);
 
         if (half.cut || (half.eof && walk.kind == REST_BOUND)) begin
+          walk.run_start = walk.run_start || (walk.kind == REST_BOUND);
           walk.kind = (walk.kind == REST_HELD) ? REST_HELD : REST_PLAIN;
         end
       end
