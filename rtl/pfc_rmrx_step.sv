@@ -646,19 +646,30 @@ module pfc_rmrx_step #(
 
   // The need-v bit of the third step ahead is registered as this cycle's
   // decision leaves it, because a soft reset holds punct_q and the frame
-  // fields but not the need-v bits of the two steps before it.
-  logic [1:0] third_punct;
+  // fields but not the need-v bits of the two steps before it. It follows
+  // bound_need_v_q, with both candidates taken from registers.
+  logic [1:0] head_fourth_punct;
+  logic head_fourth_need_v;
+  logic bound_fourth_need_v;
   logic third_need_v_q;
 
-  assign third_punct = punct_after(
-      punct_after(make_step ? punct_after(f_punct, f_rate) : f_punct, f_rate), f_rate
+  assign head_fourth_punct = punct_after(
+      punct_after(punct_after(2'd0, dec_head.rate), dec_head.rate), dec_head.rate
   );
+  assign head_fourth_need_v = code[dec_head.slot].punct[dec_head.rate][head_fourth_punct];
+  assign bound_fourth_need_v = code[frame_slot_q].punct[frame_rate_q][punct_after(
+      punct_later, frame_rate_q
+  )];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       third_need_v_q <= 1'b0;
-    end else begin
-      third_need_v_q <= code[f_slot].punct[f_rate][third_punct];
+    end else if (make_step && !bound) begin
+      third_need_v_q <= head_fourth_need_v;
+    end else if (make_step) begin
+      third_need_v_q <= bound_fourth_need_v;
+    end else if (bind_now) begin
+      third_need_v_q <= head_need_v[2];
     end
   end
 
