@@ -137,19 +137,33 @@ pfc_rmrx to pfc_dec_core and pfc_time
   of the reset we capture the window as the last decision left it, the
   flags of the arrival stages and the frame-start flags that pfc_rmrx_buf
   keeps in flops beside the buffer RAM. The walk is too deep for one
-  cycle, so it takes four halves a cycle from this copy, and its sum joins
-  the owed NO_DESC beats six cycles later. A second soft reset
-  must not start before then, which an assertion checks. We walk
+  cycle, so it takes four halves a cycle from this copy, and the beats
+  found in each cycle join the owed NO_DESC beats in the next one. We walk
   the steps ahead and give each the earliest slot that the slot rule
   allows, so no more than two steps can lie ahead of a counted beat:
 
   - the bound frame ends at its eof or after its last expected step, which
     pfc_rmrx_step flags when one, two or three steps are left
+  - a third step always falls in the reset, but a cut or eof in its u half
+    ends the frame before it when that step needs its v half, so the need-v
+    bits of three steps are kept for the bound frame and for each descriptor
   - a frame start with the tag of the head binds and adds its own steps,
-    with the need-v bits and fresh flag of that descriptor
+    with the need-v bits of that descriptor, and its first step starts a
+    run when the descriptor is fresh or the frame ahead ended short in the
+    walk (a chain break that the decision found before the reset, such as a
+    lost descriptor, is not seen)
   - a frame start that may meet any other descriptor stops the walk
   - the stored beats count up to the first frame start or cut among them,
     which also stops the walk
+
+  A soft reset can start again while the walk of the last one runs. It
+  then comes at most five cycles after that one, so it finds no more than
+  the two beats taken since, at the window head and in the arrival stages.
+  We append their halves behind the running walk, which has at most two
+  chunks left by then, and the walk takes up their own starting state when
+  it reaches them. Both walks are therefore counted whole, and assertions
+  check that the appended halves neither land on halves still to be walked
+  nor come after the walk ends.
 
   A half that came through the bypass in the last cycle carries a flag,
   which replaces the slot-age compare of a run start. The window is
