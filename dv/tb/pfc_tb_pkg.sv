@@ -108,6 +108,8 @@ package pfc_tb_pkg;
     return $urandom_range(99) < percent;
   endfunction
 
+  typedef string string_queue_t[$];
+
   // Returns the text of a line without its comment and surrounding blanks.
   function automatic string clean_line(string text);
     int first;
@@ -126,6 +128,21 @@ package pfc_tb_pkg;
     while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
     if (first > last) return "";
     return text.substr(first, last);
+  endfunction
+
+  function automatic string_queue_t split_words(string text);
+    string_queue_t words;
+    int first;
+    first = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " " || text[i] == "\t") begin
+        if (first >= 0) words.push_back(text.substr(first, i - 1));
+        first = -1;
+      end else if (first < 0) begin
+        first = i;
+      end
+    end
+    return words;
   endfunction
 
   // TRACE
@@ -469,6 +486,9 @@ package pfc_tb_pkg;
             if ($sscanf(text, "W %h %h %h", addr, data, resp) != 3) bad_line(path, line_number);
             write_expect(addr[15:0], data, resp[1:0], $sformatf("%s:%0d", path, line_number));
           end
+          "WB": begin
+            write_line(text, path, line_number);
+          end
           "R": begin
             if ($sscanf(text, "R %h %h %h %h", addr, data, mask, resp) != 4)
               bad_line(path, line_number);
@@ -505,6 +525,30 @@ package pfc_tb_pkg;
       end
       $fclose(fd);
       done = 1'b1;
+    endtask
+
+    // Writes of one line go back to back, each expecting OKAY
+    task write_line(string text, string path, int line_number);
+      string_queue_t words;
+      logic [15:0] addrs[$];
+      logic [31:0] data[$];
+      logic [1:0] resps[$];
+      words = split_words(text);
+      if (words.size() < 3 || words.size() % 2 != 1) bad_line(path, line_number);
+      for (int i = 1; i < words.size(); i += 2) begin
+        addrs.push_back(words[i].atohex());
+        data.push_back(words[i+1].atohex());
+      end
+      write_burst(addrs, data, resps);
+      foreach (resps[i])
+        if (resps[i] !== RESP_OKAY)
+          fail($sformatf(
+               "%s:%0d write %0d of the burst: expected OKAY, got resp %0d",
+               path,
+               line_number,
+               i,
+               resps[i]
+               ));
     endtask
 
     function void bad_line(string path, int line_number);
