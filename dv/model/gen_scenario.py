@@ -2046,14 +2046,20 @@ def dec_nodesc_held(cfg, seed, name, kind):
       kind keep clear of the lost-descriptor comparisons);
     - excess: the frame start follows the excess halves of a long frame;
     - bind: the frame start follows the first step of a one- or two-step frame, so that the frame ahead binds
-      in the cycles just before the reset.
+      in the cycles just before the reset;
+    - second: a second and third frame start with no descriptor wait in the buffer behind the first;
+    - cut: the frame start follows a frame cut in the u half of one of its first steps;
+    - run: the frame ahead continues a chain broken by a short frame or a lost descriptor, so its first step
+      starts a run, and the reset comes from that step on;
+    - twice: a second soft reset follows the first within 2 to 6 cycles.
     """
     sc = Scenario(name, cfg, seed, path="dec")
     sc.stamp()
     setup(sc)
     line = Timeline(sc)
     state = {"cycle": host_time(sc) + 200, "tag": 0x5000}
-    {"backlog": held_backlog, "lost": held_lost, "excess": held_excess, "bind": held_bind}[kind](sc, line, state)
+    {"backlog": held_backlog, "lost": held_lost, "excess": held_excess, "bind": held_bind, "second": held_second,
+     "cut": held_cut, "run": held_run, "twice": held_twice}[kind](sc, line, state)
     finish(sc)
     sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
     return sc
@@ -2171,6 +2177,214 @@ def held_bind(sc, line, state):
                    + ", then a frame start with no descriptor")
         build = short_frame(length, rate, lead)
         nodesc_held(sc, line, state, build, around(sc, build), dropped)
+
+
+# DECODER SOFT RESET AHEAD OF THE INPUT
+def cut_keep(code, rate, step):
+    """Halves kept of a continuous frame at `rate` that is cut in the u half of `step`, whose v is sent."""
+    assert code.v_sent(rate, step), (rate, step)
+    return sum(1 + code.v_sent(rate, i) for i in range(step)) + 1
+
+
+def nodesc_beats(dec):
+    return ", ".join(f"{cycle}/{when}" for cycle, when in dec.nodesc)
+
+
+def nodesc_trials(sc, line, state, build, offsets, anchor, reset=soft_reset_at):
+    """One trial per offset, as in nodesc_held, with the reset from `reset` and the beats with no descriptor
+    listed as taken/decided. The reset is held past the trial's last beat, so that no beat meets its
+    release."""
+    for offset in offsets:
+        start = state["cycle"]
+        state["cycle"] += HELD_WINDOW
+        stream = LlrStream(sc)
+        for frame in build(state):
+            stream.add(frame)
+        stream.push_descriptors()
+        cycles = line.stream(stream, start)
+        dec = held_model(sc, stream, sc.llr[-len(cycles):], cycles[0])
+        base = anchor(dec)
+        sc.comment(f"reset {offset} cycles after {base}, beats with no descriptor taken/decided {nodesc_beats(dec)}")
+        reset(sc, base + offset, max(6, cycles[-1] - base - offset))
+
+
+def backlog_length(sc, frames, target):
+    """Steps of a burst that holds at least `target` beats ahead of the first beat with no descriptor, or None
+    when the frames overrun the buffer first."""
+    length = 4
+    while True:
+        dec = fits(sc, frames(length)({"tag": 0}))
+        if dec is None:
+            return None
+        if held_ahead(dec) >= target:
+            return length
+        length += 1
+
+
+def held_second(sc, line, state):
+    rate = burst_rate(sc)
+    one_half = one_step_rates(sc.slot_code[0], 1)
+
+    def frames(counts, first_rate=0):
+        def with_length(length):
+            def build(state):
+                out = [{"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                        "burst": True}]
+                for index, count in enumerate(counts):
+                    out.append(dict(nodesc_frame(state, count), burst=True, rate=first_rate if index == 0 else 0))
+                return out
+            return build
+        return with_length
+
+    # Two or three frames with no descriptor behind a burst, so that the later frame starts wait in the buffer
+    # behind the first one when the input decides on it.
+    layouts = [([1, 1], 0), ([1, 3], 0), ([3, 1], 0), ([6, 1], 0), ([8, 2], 0), ([1, 1, 1], 0)]
+    if one_half:
+        layouts.append(([1, 1], one_half[0]))
+    reached = 0
+    for target in (4, 8, 12):
+        for counts, first_rate in layouts:
+            length = backlog_length(sc, frames(counts, first_rate), target)
+            if length is None:
+                continue
+            build = frames(counts, first_rate)(length)
+            dec = dry_model(sc, build({"tag": 0}))
+            sc.comment(f"second: a burst of {length} steps at rate {rate} holds {held_ahead(dec)} beats ahead of "
+                       f"frames of {' and '.join(map(str, counts))} step(s) with no descriptor, the first at rate "
+                       f"{first_rate}")
+            assert len(dec.nodesc) > counts[0], (sc.name, dec.nodesc)
+            nodesc_trials(sc, line, state, build, range(-2, 7), decided)
+            reached += 1
+    reach(sc, f"{reached} layouts with a second frame start behind the first")
+
+
+def held_cut(sc, line, state):
+    code = sc.slot_code[0]
+    fast = burst_rate(sc)
+    sent = [index for index in range(16) if code.v_sent(fast, index)][:3]
+
+    def cut_frame(rate, step, lead=0):
+        def build(state):
+            out = []
+            if lead:
+                out.append({"length": lead, "slot": 0, "rate": fast, "term": 0, "tag": fresh_tag(state),
+                            "burst": True})
+            out.append({"length": step + 3, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                        "fate": "short", "keep": cut_keep(code, rate, step), "burst": bool(lead)})
+            out.append(dict(nodesc_frame(state), burst=bool(lead)))
+            return out
+        return build
+
+    # A frame cut in the u half of one of its first four steps (at rate 1/2), or of one of its first three
+    # steps with v sent (at the burst rate), with a frame start right behind the cut. The frame comes at line
+    # rate or behind a burst that holds four beats, so that the steps ahead of the cut are still waiting.
+    lead = backlog_length(sc, lambda length: cut_frame(0, 2, length), 4)
+    plans = [(0, step, extra) for step in range(4) for extra in (0, lead)]
+    plans += [(fast, step, extra) for step in sent for extra in (0, lead)]
+    for rate, step, extra in plans:
+        sc.comment(f"cut: a frame at rate {rate} cut in the u half of step {step}"
+                   + (f", behind a burst of {extra} steps" if extra else "") + ", then a frame start with no "
+                   "descriptor")
+        build = cut_frame(rate, step, extra)
+        nodesc_trials(sc, line, state, build, around(sc, build), dropped)
+
+
+def held_run(sc, line, state):
+    code = sc.slot_code[0]
+    one_half = one_step_rates(code, 1)
+
+    # The punctured rate with the fewest halves whose first step sends v. A burst at that rate holds its steps
+    # back, and its first step ends in half 1, where a run start moves the nominal slot.
+    sent_first = [rate for rate in range(1, 4) if code.v_sent(rate, 0)]
+    held_rate = min(sent_first, key=lambda rate: sum(code.v_sent(rate, i) for i in range(12)), default=0)
+
+    def after_short(length, rate, pause, burst):
+        def build(state):
+            return [{"length": 6, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state), "fate": "short",
+                     "keep": 8},
+                    {"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                     "pause": pause, "burst": burst},
+                    dict(nodesc_frame(state), burst=burst)]
+        return build
+
+    def after_lost(length, rate, pause, burst):
+        def build(state):
+            lead = {"length": 4, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state)}
+            lost = {"length": 3, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state), "fate": "lost"}
+            stale = nodesc_frame(state)
+            return [lead, lost, stale,
+                    {"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                     "pause": pause, "burst": burst},
+                    dict(nodesc_frame(state), burst=burst)]
+        return build
+
+    def run_start(dec):
+        return dec.frames[-1].steps[0].arrival
+
+    # The frame that binds ahead of the frame start with no descriptor continues a chain broken by a short
+    # frame or a lost descriptor, so its first step starts a run. It is one or two steps at rate 1/2 or with a
+    # one-half first step, or a burst at the held rate, after a pause of 0, 1 or 4 idle cycles or, behind the
+    # lost descriptor, of 16.
+    rates = [0] + one_half[:1]
+    plans = [("short", after_short, length, rate, pause, False) for rate in rates for length in (1, 2)
+             for pause in (0, 1, 4)]
+    plans += [("lost", after_lost, length, rate, 16, False) for rate in rates for length in (1, 2)]
+    if held_rate:
+        plans += [("short", after_short, length, held_rate, pause, True) for length in (6, 12) for pause in (1, 4)]
+        plans += [("lost", after_lost, length, held_rate, 16, True) for length in (6, 12)]
+    for kind, make, length, rate, pause, burst in plans:
+        build = make(length, rate, pause, burst)
+        dec = dry_model(sc, build({"tag": 0}))
+        base = run_start(dec)
+        offsets = range(-1, dec.nodesc[-1][1] - base + 5)
+        if kind == "lost":
+            # The slot of a lost take has a lower bound only, so every reset comes after the latest completion
+            # the model allows for the lost descriptor.
+            settled = max(record.done_late for record in dec.records if record.status & pm.ST_LOST) - base
+            offsets = [offset for offset in offsets if offset > settled]
+            assert offsets, (sc.name, kind, settled)
+        sc.comment(f"run: a frame of {length} step(s) at rate {rate}" + (" in a burst" if burst else "")
+                   + f" after a {kind} frame and {pause} idle cycles, then a frame start with no descriptor")
+        nodesc_trials(sc, line, state, build, offsets, run_start)
+
+
+def twice_at(sc, cycle, hold, apart):
+    """Decoder soft reset from `cycle`, released in the next cycle and set again `apart` cycles after `cycle`,
+    from back-to-back writes, and held for `hold` cycles; then the records are drained and NO_DESC read."""
+    sc.until(cycle - HOST_WRITE)
+    words = [2] + [0] * (apart - 1) + [2]
+    sc.host.append("WB " + " ".join(f"{pm.CTRL:x} {word:x}" for word in words))
+    sc.idle(hold)
+    sc.w(pm.CTRL, 0)
+    sc.last_term[1] = 1
+    sc.drain(1)
+    sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+
+
+def held_twice(sc, line, state):
+    rate = burst_rate(sc)
+
+    def frames(count):
+        def with_length(length):
+            def build(state):
+                return [{"length": length, "slot": 0, "rate": rate, "term": 0, "tag": fresh_tag(state),
+                         "burst": True},
+                        dict(nodesc_frame(state, count), burst=True)]
+            return build
+        return with_length
+
+    # The first reset comes as the input decides on beats with no descriptor that wait behind a burst, and
+    # the second one 2 to 6 cycles after it.
+    for target, count in ((4, 1), (8, 3), (12, 1)):
+        length = backlog_length(sc, frames(count), target)
+        if length is None:
+            continue
+        build = frames(count)(length)
+        for apart in (2, 4, 6):
+            sc.comment(f"twice: a burst of {length} steps holds {target} or more beats ahead of a frame of {count} "
+                       f"step(s) with no descriptor, the second reset {apart} cycles after the first")
+            nodesc_trials(sc, line, state, build, range(-1, 4), decided,
+                          reset=lambda sc, cycle, hold, apart=apart: twice_at(sc, cycle, hold, apart))
 
 
 # DECODER SOFT RESET NEXT TO AN OVERRUN
@@ -2517,6 +2731,14 @@ def build_list():
         ("lanes1_dec_nodesc_bind", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 98, n, "bind")),
         ("small_dec_overrun_reset", SMALL, "dec", lambda n: dec_overrun_reset(SMALL, 87, n)),
         ("lanes1_dec_overrun_reset", lanes1, "dec", lambda n: dec_overrun_reset(lanes1, 88, n)),
+        ("small_dec_nodesc_second", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 99, n, "second")),
+        ("small_dec_nodesc_cut", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 100, n, "cut")),
+        ("small_dec_nodesc_run", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 101, n, "run")),
+        ("small_dec_nodesc_twice", SMALL, "dec", lambda n: dec_nodesc_held(SMALL, 102, n, "twice")),
+        ("lanes1_dec_nodesc_second", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 103, n, "second")),
+        ("lanes1_dec_nodesc_cut", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 104, n, "cut")),
+        ("lanes1_dec_nodesc_run", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 105, n, "run")),
+        ("lanes1_dec_nodesc_twice", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 106, n, "twice")),
     ] + sweep_list()
 
 
