@@ -533,10 +533,12 @@ package pfc_tb_pkg;
       logic [15:0] addrs[$];
       logic [31:0] data[$];
       logic [1:0] resps[$];
+      logic [31:0] addr;
       words = split_words(text);
       if (words.size() < 3 || words.size() % 2 != 1) bad_line(path, line_number);
       for (int i = 1; i < words.size(); i += 2) begin
-        addrs.push_back(words[i].atohex());
+        addr = words[i].atohex();
+        addrs.push_back(addr[15:0]);
         data.push_back(words[i+1].atohex());
       end
       write_burst(addrs, data, resps);
