@@ -2324,14 +2324,16 @@ def held_run(sc, line, state):
     # The frame that binds ahead of the frame start with no descriptor continues a chain broken by a short
     # frame or a lost descriptor, so its first step starts a run. It is one or two steps at rate 1/2 or with a
     # one-half first step, or a burst at the held rate, after a pause of 0, 1 or 4 idle cycles or, behind the
-    # lost descriptor, of 16.
+    # lost descriptor, of 16. A burst of two or three steps puts the frame start behind it within two cycles
+    # of the first step's beat, so the reset can meet both in flight.
     rates = [0] + one_half[:1]
     plans = [("short", after_short, length, rate, pause, False) for rate in rates for length in (1, 2)
              for pause in (0, 1, 4)]
     plans += [("lost", after_lost, length, rate, 16, False) for rate in rates for length in (1, 2)]
     if held_rate:
-        plans += [("short", after_short, length, held_rate, pause, True) for length in (6, 12) for pause in (1, 4)]
-        plans += [("lost", after_lost, length, held_rate, 16, True) for length in (6, 12)]
+        plans += [("short", after_short, length, held_rate, pause, True) for length in (2, 3, 6, 12)
+                  for pause in (1, 4)]
+        plans += [("lost", after_lost, length, held_rate, 16, True) for length in (2, 3, 6, 12)]
     for kind, make, length, rate, pause, burst in plans:
         build = make(length, rate, pause, burst)
         dec = dry_model(sc, build({"tag": 0}))
