@@ -20,6 +20,7 @@ module tb_pfc_rmrx;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
   localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
+  localparam int OWED_DELAY = 8;  // first soft reset cycle to the first count of beats it finds
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -106,6 +107,7 @@ module tb_pfc_rmrx;
   int exp_long;
   int exp_lost;
   int capacity_edges;  // beats kept only because a step in the slot before freed one
+  int exp_owed;  // NO_DESC beats taken before the reset cycle given to the model
   bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
   bit two_step_after_lost[4];  // the same, bound right after a lost take
 
@@ -533,6 +535,7 @@ module tb_pfc_rmrx;
   } held_t;
 
   held_t held[$];
+  int no_desc_half[$];  // by beat, as held: first half dropped for want of a descriptor, or -1
   int frame_index;
   int frame_steps;
   int last_step_exp;
@@ -551,7 +554,7 @@ module tb_pfc_rmrx;
   bit close_by_nodesc;  // it was revealed by a frame with no descriptor
   int nodesc_run;  // halves of that frame so far
 
-  task automatic run_model(int first_cycle);
+  task automatic run_model(int first_cycle, int reset_cycle = -1);
     int mode;  // 0 drop, 1 bound, 2 no descriptor, 3 long excess
     int head;
     int step;
@@ -595,6 +598,8 @@ module tb_pfc_rmrx;
     u_beat = 0;
     dead = 1'b1;
     held.delete();
+    no_desc_half.delete();
+    exp_owed = 0;
 
     foreach (beats[b]) begin
       int cycle;
@@ -602,6 +607,12 @@ module tb_pfc_rmrx;
       int count;
       bit nodesc;
       cycle = beats[b].cycle;
+      if (reset_cycle >= 0 && cycle >= reset_cycle) begin
+        count_owed(reset_cycle);
+        reset_cycle = -1;
+      end
+      no_desc_half.push_back(-1);
+
       // Every kept beat from the first one with an LLR of an incomplete step
       // or of a step whose slot is this cycle or later counts.
       occupancy = 0;
@@ -740,6 +751,7 @@ module tb_pfc_rmrx;
         end
 
         if (mode == 2) begin
+          if (!nodesc) no_desc_half[b] = k;
           nodesc = 1'b1;
           nodesc_run++;
           continue;
@@ -891,6 +903,27 @@ module tb_pfc_rmrx;
         if ($test$plusargs("DUMP")) $display("model nodesc beat %0d cycle %0d", b, cycle);
       end
     end
+    if (reset_cycle >= 0) count_owed(reset_cycle);
+  endtask
+
+  // A soft reset flushes the beats the buffer holds. A beat dropped for want
+  // of a descriptor counts only when no LLR ahead of its first dropped half
+  // belongs to a step that is incomplete or has its slot in the reset cycle
+  // or later. Half 1 of a beat whose half 0 is dropped lies behind the drop.
+  task automatic count_owed(int reset_cycle);
+    bit flushed;
+    flushed  = 1'b0;
+    exp_owed = 0;
+    foreach (held[i]) begin
+      int slot;
+      bit holds;
+      slot = held[i].last_slot_of_beat;
+      if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
+      holds = (held[i].pending > 0 || slot >= reset_cycle);
+      if (no_desc_half[i] == 0 && !flushed) exp_owed++;
+      if (holds) flushed = 1'b1;
+      if (no_desc_half[i] == 1 && !flushed) exp_owed++;
+    end
   endtask
 
   // A close that is not carried by the next frame's first step takes a slot
@@ -972,6 +1005,11 @@ module tb_pfc_rmrx;
   int got_lost;
   int got_steps;
   int got_closes;
+  int got_owed;
+  int owed_count;
+  int owed_reset;  // first cycle of the soft reset
+  int owed_first = -1;  // cycles whose NO_DESC counts belong to the stream a soft reset cut
+  int owed_last;
   int max_wait_seen;
   int seed;
   string scenario;
@@ -1185,13 +1223,21 @@ module tb_pfc_rmrx;
     end
 
     // Events
+    if (rst_n && owed_first >= 0 && cycle >= owed_first && cycle <= owed_last) begin
+      got_owed += int'(events.pulse[CNT_NO_DESC]);
+      if (events.pulse[CNT_NO_DESC] && !checking && $test$plusargs("DUMP"))
+        $display("rtl nodesc cycle %0d", cycle);
+      if (cycle == owed_reset - 1) begin
+        owed_last = owed_reset + OWED_DELAY - 1 + ((owed_count > got_owed) ? owed_count - got_owed : 0);
+      end
+    end
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
       if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP"))
         $display("rtl overrun cycle %0d", cycle);
       // A NO_DESC count before the first beat of the stream is one of the
       // stream cut by the reset.
-      if (beats.size() != 0 && cycle >= beats[0].cycle) begin
+      if ((owed_first >= 0) ? (cycle > owed_last) : (beats.size() != 0 && cycle >= beats[0].cycle)) begin
         got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       end
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP"))
@@ -1630,9 +1676,17 @@ module tb_pfc_rmrx;
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
   // the first cycle after the reset.
+  //
+  // The specification gives no time for the NO_DESC count of a beat that a
+  // soft reset finds in flight. The unit counts the beats still owed in the
+  // first reset cycle R one a cycle from cycle R + OWED_DELAY on, so n owed
+  // beats must be counted by R + OWED_DELAY + n - 1, and every count up to
+  // then is the cut stream's. A late, missing or extra count fails.
   task automatic run_reset_scenario(string name, bit hard);
     int cut;
     int length;
+    int first_start;
+    int early;
     string only;
     scenario = name;
     scenario_errors = 0;
@@ -1640,9 +1694,21 @@ module tb_pfc_rmrx;
       return;
     end
     checking = 1'b0;
-    prepare(cycle + 10, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
+    first_start = cycle + 10;
+    prepare(first_start, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
+
+    // The reset is first seen in cycle cut + 1.
+    if (!hard) begin
+      run_model(first_start, cut + 1);
+      owed_count = exp_owed;
+      owed_reset = cut + 1;
+      got_owed   = 0;
+      owed_first = beats[0].cycle;
+      owed_last  = owed_reset + OWED_DELAY - 1 + owed_count;
+      if ($test$plusargs("DUMP")) $display("reset cycle %0d owed %0d", owed_reset, owed_count);
+    end
     while (cycle < cut) @(posedge clk);
     if (hard) rst_n <= 1'b0;
     else srst <= 1'b1;
@@ -1657,6 +1723,29 @@ module tb_pfc_rmrx;
     if (hard) rst_n <= 1'b1;
     else srst <= 1'b0;
     quiet = 1'b0;
+
+    // Counts in the bound that exceed the owed beats can only be early ones
+    // of the new stream.
+    if (!hard) begin
+      early = 0;
+      foreach (beats[b]) begin
+        if (beats[b].cycle <= owed_last && no_desc_half[b] >= 0) early++;
+      end
+      while (cycle <= owed_last) @(posedge clk);
+      @(posedge clk);
+      if (got_owed < owed_count || got_owed > owed_count + early) begin
+        error($sformatf(
+              "NO_DESC of the cut stream up to cycle %0d: expected %0d, got %0d",
+              owed_last,
+              owed_count,
+              got_owed
+              ));
+      end else begin
+        got_no_desc += got_owed - owed_count;
+      end
+      $display("%s: %0d NO_DESC beats counted for the cut stream", name, owed_count);
+      owed_first = -1;
+    end
     finish(name);
     settle_known(name);
     srst <= 1'b1;
