@@ -110,6 +110,9 @@ module tb_pfc_rmrx;
   int exp_owed;  // NO_DESC beats taken before the reset cycle given to the model
   bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
   bit two_step_after_lost[4];  // the same, bound right after a lost take
+  bit two_step_slot[4][2];  // two-step frames bound, by rate and code slot
+  bit two_step_slot_after_lost[4][2];  // the same, bound right after a lost take
+  bit two_step_slot_before_lost[4][2];  // the same, with a lost take next
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -536,6 +539,8 @@ module tb_pfc_rmrx;
 
   held_t held[$];
   int no_desc_half[$];  // by beat, as held: first half dropped for want of a descriptor, or -1
+  bit beat_edge[$];  // by beat: kept only because the step in the slot before freed a beat
+  bit beat_overrun[$];  // by beat: dropped for a full buffer
   int frame_index;
   int frame_steps;
   int last_step_exp;
@@ -564,6 +569,7 @@ module tb_pfc_rmrx;
     int u_beat;
     int lost_count;
     bit dead;
+    int last_take_two_step;  // rate and code slot of a two-step frame bound by the last take, or -1
 
     expected.delete();
     desc_action.delete();
@@ -576,6 +582,10 @@ module tb_pfc_rmrx;
     capacity_edges = 0;
     two_step_start = '{default: '{default: 1'b0}};
     two_step_after_lost = '{default: 1'b0};
+    two_step_slot = '{default: '{default: 1'b0}};
+    two_step_slot_after_lost = '{default: '{default: 1'b0}};
+    two_step_slot_before_lost = '{default: '{default: 1'b0}};
+    last_take_two_step = -1;
     mode = 0;
     head = 0;
     frame_index = -1;
@@ -599,6 +609,8 @@ module tb_pfc_rmrx;
     dead = 1'b1;
     held.delete();
     no_desc_half.delete();
+    beat_edge.delete();
+    beat_overrun.delete();
     exp_owed = 0;
 
     foreach (beats[b]) begin
@@ -612,6 +624,8 @@ module tb_pfc_rmrx;
         reset_cycle = -1;
       end
       no_desc_half.push_back(-1);
+      beat_edge.push_back(1'b0);
+      beat_overrun.push_back(1'b0);
 
       // Every kept beat from the first one with an LLR of an incomplete step
       // or of a step whose slot is this cycle or later counts.
@@ -647,6 +661,7 @@ module tb_pfc_rmrx;
         end
         if (occupancy < int'(CFG.llr_buf_depth) && before_release >= int'(CFG.llr_buf_depth)) begin
           capacity_edges++;
+          beat_edge[b] = 1'b1;
         end
       end
 
@@ -670,6 +685,7 @@ module tb_pfc_rmrx;
       // Overrun
       if (occupancy >= int'(CFG.llr_buf_depth)) begin
         exp_overrun++;
+        beat_overrun[b] = 1'b1;
         if ($test$plusargs("DUMP")) $display("model overrun beat %0d cycle %0d", b, cycle);
         if (mode == 1) begin
           end_frame(1'b1, cycle);
@@ -712,9 +728,19 @@ module tb_pfc_rmrx;
               frame_index = head;
               head++;
               desc_action.push_back(1);
+              last_take_two_step = -1;
               if (frames[frame_index].desc.length == 2) begin
-                two_step_start[frames[frame_index].desc.rate][k] = 1'b1;
-                if (lost_count > 0) two_step_after_lost[frames[frame_index].desc.rate] = 1'b1;
+                int rate;
+                int code_slot;
+                rate = frames[frame_index].desc.rate;
+                code_slot = frames[frame_index].desc.slot;
+                two_step_start[rate][k] = 1'b1;
+                two_step_slot[rate][code_slot] = 1'b1;
+                if (lost_count > 0) begin
+                  two_step_after_lost[rate] = 1'b1;
+                  two_step_slot_after_lost[rate][code_slot] = 1'b1;
+                end
+                last_take_two_step = 2 * rate + code_slot;
               end
               mode = 1;
               step = 0;
@@ -730,6 +756,10 @@ module tb_pfc_rmrx;
               desc_action.push_back(0);
               exp_lost++;
               lost_count++;
+              if (last_take_two_step >= 0) begin
+                two_step_slot_before_lost[last_take_two_step/2][last_take_two_step%2] = 1'b1;
+              end
+              last_take_two_step = -1;
               if (frames[head].fresh) begin
                 segment_open = 0;
               end
@@ -1386,7 +1416,9 @@ module tb_pfc_rmrx;
     DIR_BIND_STALE,    // a one-step frame behind a backlog, stale one-step frames, then its chain
     DIR_HALF_FRAMES,   // one-half and one-step frames back to back behind eight lost descriptors
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
-    DIR_TWO_STEPS      // two-step frames back to back, some right after lost descriptors
+    DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
+    DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
+    DIR_BUFFER_LIMIT   // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
   } directed_e;
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
@@ -1420,7 +1452,7 @@ module tb_pfc_rmrx;
     depth = int'(CFG.llr_buf_depth);
     make_codes(60);
     set_patterns(v_last);
-    if (kind == DIR_TWO_STEPS) set_two_step_patterns(variant);
+    if (kind == DIR_TWO_STEPS || kind == DIR_BOTH_SLOTS) set_two_step_patterns(variant);
     frames.delete();
     case (kind)
       DIR_STALE_LOST: begin
@@ -1506,6 +1538,46 @@ module tb_pfc_rmrx;
             end
           end
           add_frame(i % 4, 2, ($urandom_range(3) == 0), $urandom_range(1), FATE_NORMAL);
+        end
+      end
+      DIR_BOTH_SLOTS: begin
+        // Chains of four two-step frames, one at each rate, alternate between
+        // the code slots. Lost descriptors of the chain come before every
+        // other frame, with the pattern flipped halfway, so each rate and
+        // slot binds both right after a lost take and right before one.
+        for (int chain = 0; chain < 32; chain++) begin
+          int code_slot;
+          int round;
+          code_slot = chain % 2;
+          round = chain / 2;
+          for (int i = 0; i < 4; i++) begin
+            if ((round / 8 + i) % 2 == 1) begin
+              for (int lost = $urandom_range(1); lost >= 0; lost--) begin
+                add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b0, code_slot, FATE_LOST);
+              end
+            end
+            add_frame((i + round) % 4, 2, (i == 3), code_slot, FATE_NORMAL);
+          end
+        end
+      end
+      DIR_BUFFER_LIMIT: begin
+        // A rate-1/2 frame at line rate behind k lost descriptors gets its
+        // first step k slots after its frame start, so k of its beats are
+        // held. With k = depth - 1 each beat from the depth-th on is kept only
+        // because the step in the slot before frees the oldest, and with
+        // k = depth the beat after the first depth is dropped and counted.
+        for (int round = 0; round < 4; round++) begin
+          for (int lost = depth - 1; lost <= depth; lost++) begin
+            int first;
+            first = frames.size();
+            for (int i = 0; i < lost; i++) begin
+              add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1),
+                        FATE_LOST);
+            end
+            add_frame(0, 2 * depth + $urandom_range(depth), $urandom_range(1), $urandom_range(1),
+                      FATE_NORMAL);
+            frames[first].pause = 4 * depth;
+          end
         end
       end
       DIR_LOST_RATE: begin
@@ -1599,6 +1671,32 @@ module tb_pfc_rmrx;
         end
       end
     end
+    if (kind == DIR_BOTH_SLOTS) begin
+      for (int rate = 0; rate < 4; rate++) begin
+        for (int code_slot = 0; code_slot < 2; code_slot++) begin
+          if (!(two_step_slot[rate][code_slot] && two_step_slot_after_lost[rate][code_slot] &&
+                two_step_slot_before_lost[rate][code_slot])) begin
+            error($sformatf(
+                  "two-step frames of rate index %0d in slot %0d: bound %b, after a lost take %b, before one %b",
+                  rate,
+                  code_slot,
+                  two_step_slot[rate][code_slot],
+                  two_step_slot_after_lost[rate][code_slot],
+                  two_step_slot_before_lost[rate][code_slot]
+                  ));
+          end
+        end
+      end
+    end
+    if (kind == DIR_BUFFER_LIMIT) check_capacity_limit(depth);
+    if (kind == DIR_STALE_LOST) begin
+      int follow;
+      follow = stale_follow();
+      $display("%s: %0d of 24 next frames in the slot after the two-step frame", name, follow);
+      if (pacing == PACE_PACKED && variant == 0 && follow == 0) begin
+        error("no frame behind stale frames was expected in the slot after the two-step frame");
+      end
+    end
     if (kind == DIR_STALE_LOST || kind == DIR_HALF_FRAMES || kind == DIR_CAPACITY) begin
       $display("%s: %0d lost takes, %0d beats kept at the capacity edge", name, exp_lost,
                capacity_edges);
@@ -1633,6 +1731,84 @@ module tb_pfc_rmrx;
     frames.delete();
     repeat (2) @(posedge clk);
   endtask
+
+  // The model must keep or drop the beats of each frame of the capacity
+  // stream as the arithmetic of its comment gives, so that the comparison
+  // with the unit covers both sides of the limit.
+  task automatic check_capacity_limit(int depth);
+    int lost;
+    int edges;
+    lost  = 0;
+    edges = 0;
+    foreach (frames[i]) begin
+      int start;
+      if (frames[i].fate == FATE_LOST) begin
+        lost++;
+        continue;
+      end
+      start = -1;
+      foreach (beats[b]) begin
+        if (beats[b].user[1] && int'(beats[b].user[7+:TAG_W]) == int'(frames[i].desc.tag)) begin
+          start = b;
+          break;
+        end
+      end
+      if (start < 0 || start + 2 * depth > beats.size()) begin
+        error($sformatf("frame %h: beats not found", frames[i].desc.tag));
+      end else begin
+        for (int m = 0; m < 2 * depth; m++) begin
+          bit drop;
+          drop = (lost == depth) && (m == depth);
+          if (beat_overrun[start+m] != drop) begin
+            error($sformatf(
+                  "model: frame %h behind %0d lost descriptors, beat %0d dropped %b, expected %b",
+                  frames[i].desc.tag,
+                  lost,
+                  m,
+                  beat_overrun[start+m],
+                  drop
+                  ));
+          end
+          if (lost == depth - 1 && m >= depth && !beat_edge[start+m]) begin
+            error($sformatf(
+                  "model: frame %h behind %0d lost descriptors, beat %0d not kept at the edge",
+                  frames[i].desc.tag,
+                  lost,
+                  m
+                  ));
+          end
+          edges += int'(lost == depth - 1 && m >= depth && beat_edge[start+m]);
+        end
+      end
+      lost = 0;
+    end
+    $display("%s: %0d beats kept at the capacity edge, %0d dropped at the limit", scenario, edges,
+             exp_overrun);
+  endtask
+
+  // Groups of the stale-frame stream whose next frame is expected in the
+  // slot right after the last step of the two-step frame ahead of it
+  function automatic int stale_follow();
+    int count;
+    count = 0;
+    for (int i = 1; i < frames.size(); i++) begin
+      int last_a;
+      int first_b;
+      if (frames[i].stale_count == 0 || frames[i-1].fate != FATE_NORMAL ||
+          frames[i-1].desc.length != 2) begin
+        continue;
+      end
+      last_a  = -1;
+      first_b = -1;
+      foreach (expected[e]) begin
+        if (expected[e].close) continue;
+        if (expected[e].ctx.tag == frames[i-1].desc.tag) last_a = expected[e].cycle;
+        if (expected[e].ctx.tag == frames[i].desc.tag && first_b < 0) first_b = expected[e].cycle;
+      end
+      if (last_a >= 0 && first_b == last_a + 1) count++;
+    end
+    return count;
+  endfunction
 
   // Random frames with many lost descriptors, most of them followed by a
   // burst of short frames with stale tags.
@@ -1817,6 +1993,15 @@ module tb_pfc_rmrx;
     end
 
     run_directed("bind_stale_packed", DIR_BIND_STALE, 1'b1, PACE_PACKED);
+
+    // Two-step frames at every rate in both code slots, and the capacity limit
+    for (int variant = 0; variant < 4; variant++) begin
+      run_directed($sformatf("two_step_slots_packed_%0d", variant), DIR_BOTH_SLOTS, 1'b0,
+                   PACE_PACKED, variant);
+      run_directed($sformatf("two_step_slots_paced_%0d", variant), DIR_BOTH_SLOTS, 1'b0, PACE_LINE,
+                   variant);
+    end
+    run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
