@@ -20,6 +20,7 @@ module tb_pfc_rmrx;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
   localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
+  localparam int OWED_DELAY = 8;  // first soft reset cycle to the first count of beats it finds
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -106,8 +107,12 @@ module tb_pfc_rmrx;
   int exp_long;
   int exp_lost;
   int capacity_edges;  // beats kept only because a step in the slot before freed one
+  int exp_owed;  // NO_DESC beats taken before the reset cycle given to the model
   bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
   bit two_step_after_lost[4];  // the same, bound right after a lost take
+  bit two_step_slot[4][2];  // two-step frames bound, by rate and code slot
+  bit two_step_slot_after_lost[4][2];  // the same, bound right after a lost take
+  bit two_step_slot_before_lost[4][2];  // the same, with a lost take next
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -533,6 +538,9 @@ module tb_pfc_rmrx;
   } held_t;
 
   held_t held[$];
+  int no_desc_half[$];  // by beat, as held: first half dropped for want of a descriptor, or -1
+  bit beat_edge[$];  // by beat: kept only because the step in the slot before freed a beat
+  bit beat_overrun[$];  // by beat: dropped for a full buffer
   int frame_index;
   int frame_steps;
   int last_step_exp;
@@ -551,7 +559,7 @@ module tb_pfc_rmrx;
   bit close_by_nodesc;  // it was revealed by a frame with no descriptor
   int nodesc_run;  // halves of that frame so far
 
-  task automatic run_model(int first_cycle);
+  task automatic run_model(int first_cycle, int reset_cycle = -1);
     int mode;  // 0 drop, 1 bound, 2 no descriptor, 3 long excess
     int head;
     int step;
@@ -561,6 +569,7 @@ module tb_pfc_rmrx;
     int u_beat;
     int lost_count;
     bit dead;
+    int last_take_two_step;  // rate and code slot of a two-step frame bound by the last take, or -1
 
     expected.delete();
     desc_action.delete();
@@ -573,6 +582,10 @@ module tb_pfc_rmrx;
     capacity_edges = 0;
     two_step_start = '{default: '{default: 1'b0}};
     two_step_after_lost = '{default: 1'b0};
+    two_step_slot = '{default: '{default: 1'b0}};
+    two_step_slot_after_lost = '{default: '{default: 1'b0}};
+    two_step_slot_before_lost = '{default: '{default: 1'b0}};
+    last_take_two_step = -1;
     mode = 0;
     head = 0;
     frame_index = -1;
@@ -595,6 +608,10 @@ module tb_pfc_rmrx;
     u_beat = 0;
     dead = 1'b1;
     held.delete();
+    no_desc_half.delete();
+    beat_edge.delete();
+    beat_overrun.delete();
+    exp_owed = 0;
 
     foreach (beats[b]) begin
       int cycle;
@@ -602,6 +619,14 @@ module tb_pfc_rmrx;
       int count;
       bit nodesc;
       cycle = beats[b].cycle;
+      if (reset_cycle >= 0 && cycle >= reset_cycle) begin
+        count_owed(reset_cycle);
+        reset_cycle = -1;
+      end
+      no_desc_half.push_back(-1);
+      beat_edge.push_back(1'b0);
+      beat_overrun.push_back(1'b0);
+
       // Every kept beat from the first one with an LLR of an incomplete step
       // or of a step whose slot is this cycle or later counts.
       occupancy = 0;
@@ -636,6 +661,7 @@ module tb_pfc_rmrx;
         end
         if (occupancy < int'(CFG.llr_buf_depth) && before_release >= int'(CFG.llr_buf_depth)) begin
           capacity_edges++;
+          beat_edge[b] = 1'b1;
         end
       end
 
@@ -659,6 +685,7 @@ module tb_pfc_rmrx;
       // Overrun
       if (occupancy >= int'(CFG.llr_buf_depth)) begin
         exp_overrun++;
+        beat_overrun[b] = 1'b1;
         if ($test$plusargs("DUMP")) $display("model overrun beat %0d cycle %0d", b, cycle);
         if (mode == 1) begin
           end_frame(1'b1, cycle);
@@ -701,9 +728,19 @@ module tb_pfc_rmrx;
               frame_index = head;
               head++;
               desc_action.push_back(1);
+              last_take_two_step = -1;
               if (frames[frame_index].desc.length == 2) begin
-                two_step_start[frames[frame_index].desc.rate][k] = 1'b1;
-                if (lost_count > 0) two_step_after_lost[frames[frame_index].desc.rate] = 1'b1;
+                int rate;
+                int code_slot;
+                rate = frames[frame_index].desc.rate;
+                code_slot = frames[frame_index].desc.slot;
+                two_step_start[rate][k] = 1'b1;
+                two_step_slot[rate][code_slot] = 1'b1;
+                if (lost_count > 0) begin
+                  two_step_after_lost[rate] = 1'b1;
+                  two_step_slot_after_lost[rate][code_slot] = 1'b1;
+                end
+                last_take_two_step = 2 * rate + code_slot;
               end
               mode = 1;
               step = 0;
@@ -719,6 +756,10 @@ module tb_pfc_rmrx;
               desc_action.push_back(0);
               exp_lost++;
               lost_count++;
+              if (last_take_two_step >= 0) begin
+                two_step_slot_before_lost[last_take_two_step/2][last_take_two_step%2] = 1'b1;
+              end
+              last_take_two_step = -1;
               if (frames[head].fresh) begin
                 segment_open = 0;
               end
@@ -740,6 +781,7 @@ module tb_pfc_rmrx;
         end
 
         if (mode == 2) begin
+          if (!nodesc) no_desc_half[b] = k;
           nodesc = 1'b1;
           nodesc_run++;
           continue;
@@ -891,6 +933,27 @@ module tb_pfc_rmrx;
         if ($test$plusargs("DUMP")) $display("model nodesc beat %0d cycle %0d", b, cycle);
       end
     end
+    if (reset_cycle >= 0) count_owed(reset_cycle);
+  endtask
+
+  // A soft reset flushes the beats the buffer holds. A beat dropped for want
+  // of a descriptor counts only when no LLR ahead of its first dropped half
+  // belongs to a step that is incomplete or has its slot in the reset cycle
+  // or later. Half 1 of a beat whose half 0 is dropped lies behind the drop.
+  task automatic count_owed(int reset_cycle);
+    bit flushed;
+    flushed  = 1'b0;
+    exp_owed = 0;
+    foreach (held[i]) begin
+      int slot;
+      bit holds;
+      slot = held[i].last_slot_of_beat;
+      if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
+      holds = (held[i].pending > 0 || slot >= reset_cycle);
+      if (no_desc_half[i] == 0 && !flushed) exp_owed++;
+      if (holds) flushed = 1'b1;
+      if (no_desc_half[i] == 1 && !flushed) exp_owed++;
+    end
   endtask
 
   // A close that is not carried by the next frame's first step takes a slot
@@ -972,6 +1035,11 @@ module tb_pfc_rmrx;
   int got_lost;
   int got_steps;
   int got_closes;
+  int got_owed;
+  int owed_count;
+  int owed_reset;  // first cycle of the soft reset
+  int owed_first = -1;  // cycles whose NO_DESC counts belong to the stream a soft reset cut
+  int owed_last;
   int max_wait_seen;
   int seed;
   string scenario;
@@ -1185,13 +1253,21 @@ module tb_pfc_rmrx;
     end
 
     // Events
+    if (rst_n && owed_first >= 0 && cycle >= owed_first && cycle <= owed_last) begin
+      got_owed += int'(events.pulse[CNT_NO_DESC]);
+      if (events.pulse[CNT_NO_DESC] && !checking && $test$plusargs("DUMP"))
+        $display("rtl nodesc cycle %0d", cycle);
+      if (cycle == owed_reset - 1) begin
+        owed_last = owed_reset + OWED_DELAY - 1 + ((owed_count > got_owed) ? owed_count - got_owed : 0);
+      end
+    end
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
       if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP"))
         $display("rtl overrun cycle %0d", cycle);
       // A NO_DESC count before the first beat of the stream is one of the
       // stream cut by the reset.
-      if (beats.size() != 0 && cycle >= beats[0].cycle) begin
+      if ((owed_first >= 0) ? (cycle > owed_last) : (beats.size() != 0 && cycle >= beats[0].cycle)) begin
         got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       end
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP"))
@@ -1340,7 +1416,9 @@ module tb_pfc_rmrx;
     DIR_BIND_STALE,    // a one-step frame behind a backlog, stale one-step frames, then its chain
     DIR_HALF_FRAMES,   // one-half and one-step frames back to back behind eight lost descriptors
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
-    DIR_TWO_STEPS      // two-step frames back to back, some right after lost descriptors
+    DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
+    DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
+    DIR_BUFFER_LIMIT   // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
   } directed_e;
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
@@ -1374,7 +1452,7 @@ module tb_pfc_rmrx;
     depth = int'(CFG.llr_buf_depth);
     make_codes(60);
     set_patterns(v_last);
-    if (kind == DIR_TWO_STEPS) set_two_step_patterns(variant);
+    if (kind == DIR_TWO_STEPS || kind == DIR_BOTH_SLOTS) set_two_step_patterns(variant);
     frames.delete();
     case (kind)
       DIR_STALE_LOST: begin
@@ -1460,6 +1538,46 @@ module tb_pfc_rmrx;
             end
           end
           add_frame(i % 4, 2, ($urandom_range(3) == 0), $urandom_range(1), FATE_NORMAL);
+        end
+      end
+      DIR_BOTH_SLOTS: begin
+        // Chains of four two-step frames, one at each rate, alternate between
+        // the code slots. Lost descriptors of the chain come before every
+        // other frame, with the pattern flipped halfway, so each rate and
+        // slot binds both right after a lost take and right before one.
+        for (int chain = 0; chain < 32; chain++) begin
+          int code_slot;
+          int round;
+          code_slot = chain % 2;
+          round = chain / 2;
+          for (int i = 0; i < 4; i++) begin
+            if ((round / 8 + i) % 2 == 1) begin
+              for (int lost = $urandom_range(1); lost >= 0; lost--) begin
+                add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b0, code_slot, FATE_LOST);
+              end
+            end
+            add_frame((i + round) % 4, 2, (i == 3), code_slot, FATE_NORMAL);
+          end
+        end
+      end
+      DIR_BUFFER_LIMIT: begin
+        // A rate-1/2 frame at line rate behind k lost descriptors gets its
+        // first step k slots after its frame start, so k of its beats are
+        // held. With k = depth - 1 each beat from the depth-th on is kept only
+        // because the step in the slot before frees the oldest, and with
+        // k = depth the beat after the first depth is dropped and counted.
+        for (int round = 0; round < 4; round++) begin
+          for (int lost = depth - 1; lost <= depth; lost++) begin
+            int first;
+            first = frames.size();
+            for (int i = 0; i < lost; i++) begin
+              add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1),
+                        FATE_LOST);
+            end
+            add_frame(0, 2 * depth + $urandom_range(depth), $urandom_range(1), $urandom_range(1),
+                      FATE_NORMAL);
+            frames[first].pause = 4 * depth;
+          end
         end
       end
       DIR_LOST_RATE: begin
@@ -1553,6 +1671,32 @@ module tb_pfc_rmrx;
         end
       end
     end
+    if (kind == DIR_BOTH_SLOTS) begin
+      for (int rate = 0; rate < 4; rate++) begin
+        for (int code_slot = 0; code_slot < 2; code_slot++) begin
+          if (!(two_step_slot[rate][code_slot] && two_step_slot_after_lost[rate][code_slot] &&
+                two_step_slot_before_lost[rate][code_slot])) begin
+            error($sformatf(
+                  "two-step frames of rate index %0d in slot %0d: bound %b, after a lost take %b, before one %b",
+                  rate,
+                  code_slot,
+                  two_step_slot[rate][code_slot],
+                  two_step_slot_after_lost[rate][code_slot],
+                  two_step_slot_before_lost[rate][code_slot]
+                  ));
+          end
+        end
+      end
+    end
+    if (kind == DIR_BUFFER_LIMIT) check_capacity_limit(depth);
+    if (kind == DIR_STALE_LOST) begin
+      int follow;
+      follow = stale_follow();
+      $display("%s: %0d of 24 next frames in the slot after the two-step frame", name, follow);
+      if (pacing == PACE_PACKED && variant == 0 && follow == 0) begin
+        error("no frame behind stale frames was expected in the slot after the two-step frame");
+      end
+    end
     if (kind == DIR_STALE_LOST || kind == DIR_HALF_FRAMES || kind == DIR_CAPACITY) begin
       $display("%s: %0d lost takes, %0d beats kept at the capacity edge", name, exp_lost,
                capacity_edges);
@@ -1587,6 +1731,84 @@ module tb_pfc_rmrx;
     frames.delete();
     repeat (2) @(posedge clk);
   endtask
+
+  // The model must keep or drop the beats of each frame of the capacity
+  // stream as the arithmetic of its comment gives, so that the comparison
+  // with the unit covers both sides of the limit.
+  task automatic check_capacity_limit(int depth);
+    int lost;
+    int edges;
+    lost  = 0;
+    edges = 0;
+    foreach (frames[i]) begin
+      int start;
+      if (frames[i].fate == FATE_LOST) begin
+        lost++;
+        continue;
+      end
+      start = -1;
+      foreach (beats[b]) begin
+        if (beats[b].user[1] && int'(beats[b].user[7+:TAG_W]) == int'(frames[i].desc.tag)) begin
+          start = b;
+          break;
+        end
+      end
+      if (start < 0 || start + 2 * depth > beats.size()) begin
+        error($sformatf("frame %h: beats not found", frames[i].desc.tag));
+      end else begin
+        for (int m = 0; m < 2 * depth; m++) begin
+          bit drop;
+          drop = (lost == depth) && (m == depth);
+          if (beat_overrun[start+m] != drop) begin
+            error($sformatf(
+                  "model: frame %h behind %0d lost descriptors, beat %0d dropped %b, expected %b",
+                  frames[i].desc.tag,
+                  lost,
+                  m,
+                  beat_overrun[start+m],
+                  drop
+                  ));
+          end
+          if (lost == depth - 1 && m >= depth && !beat_edge[start+m]) begin
+            error($sformatf(
+                  "model: frame %h behind %0d lost descriptors, beat %0d not kept at the edge",
+                  frames[i].desc.tag,
+                  lost,
+                  m
+                  ));
+          end
+          edges += int'(lost == depth - 1 && m >= depth && beat_edge[start+m]);
+        end
+      end
+      lost = 0;
+    end
+    $display("%s: %0d beats kept at the capacity edge, %0d dropped at the limit", scenario, edges,
+             exp_overrun);
+  endtask
+
+  // Groups of the stale-frame stream whose next frame is expected in the
+  // slot right after the last step of the two-step frame ahead of it
+  function automatic int stale_follow();
+    int count;
+    count = 0;
+    for (int i = 1; i < frames.size(); i++) begin
+      int last_a;
+      int first_b;
+      if (frames[i].stale_count == 0 || frames[i-1].fate != FATE_NORMAL ||
+          frames[i-1].desc.length != 2) begin
+        continue;
+      end
+      last_a  = -1;
+      first_b = -1;
+      foreach (expected[e]) begin
+        if (expected[e].close) continue;
+        if (expected[e].ctx.tag == frames[i-1].desc.tag) last_a = expected[e].cycle;
+        if (expected[e].ctx.tag == frames[i].desc.tag && first_b < 0) first_b = expected[e].cycle;
+      end
+      if (last_a >= 0 && first_b == last_a + 1) count++;
+    end
+    return count;
+  endfunction
 
   // Random frames with many lost descriptors, most of them followed by a
   // burst of short frames with stale tags.
@@ -1630,9 +1852,17 @@ module tb_pfc_rmrx;
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
   // the first cycle after the reset.
+  //
+  // The specification gives no time for the NO_DESC count of a beat that a
+  // soft reset finds in flight. The unit counts the beats still owed in the
+  // first reset cycle R one a cycle from cycle R + OWED_DELAY on, so n owed
+  // beats must be counted by R + OWED_DELAY + n - 1, and every count up to
+  // then is the cut stream's. A late, missing or extra count fails.
   task automatic run_reset_scenario(string name, bit hard);
     int cut;
     int length;
+    int first_start;
+    int early;
     string only;
     scenario = name;
     scenario_errors = 0;
@@ -1640,9 +1870,21 @@ module tb_pfc_rmrx;
       return;
     end
     checking = 1'b0;
-    prepare(cycle + 10, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
+    first_start = cycle + 10;
+    prepare(first_start, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
+
+    // The reset is first seen in cycle cut + 1.
+    if (!hard) begin
+      run_model(first_start, cut + 1);
+      owed_count = exp_owed;
+      owed_reset = cut + 1;
+      got_owed   = 0;
+      owed_first = beats[0].cycle;
+      owed_last  = owed_reset + OWED_DELAY - 1 + owed_count;
+      if ($test$plusargs("DUMP")) $display("reset cycle %0d owed %0d", owed_reset, owed_count);
+    end
     while (cycle < cut) @(posedge clk);
     if (hard) rst_n <= 1'b0;
     else srst <= 1'b1;
@@ -1657,6 +1899,29 @@ module tb_pfc_rmrx;
     if (hard) rst_n <= 1'b1;
     else srst <= 1'b0;
     quiet = 1'b0;
+
+    // Counts in the bound that exceed the owed beats can only be early ones
+    // of the new stream.
+    if (!hard) begin
+      early = 0;
+      foreach (beats[b]) begin
+        if (beats[b].cycle <= owed_last && no_desc_half[b] >= 0) early++;
+      end
+      while (cycle <= owed_last) @(posedge clk);
+      @(posedge clk);
+      if (got_owed < owed_count || got_owed > owed_count + early) begin
+        error($sformatf(
+              "NO_DESC of the cut stream up to cycle %0d: expected %0d, got %0d",
+              owed_last,
+              owed_count,
+              got_owed
+              ));
+      end else begin
+        got_no_desc += got_owed - owed_count;
+      end
+      $display("%s: %0d NO_DESC beats counted for the cut stream", name, owed_count);
+      owed_first = -1;
+    end
     finish(name);
     settle_known(name);
     srst <= 1'b1;
@@ -1728,6 +1993,15 @@ module tb_pfc_rmrx;
     end
 
     run_directed("bind_stale_packed", DIR_BIND_STALE, 1'b1, PACE_PACKED);
+
+    // Two-step frames at every rate in both code slots, and the capacity limit
+    for (int variant = 0; variant < 4; variant++) begin
+      run_directed($sformatf("two_step_slots_packed_%0d", variant), DIR_BOTH_SLOTS, 1'b0,
+                   PACE_PACKED, variant);
+      run_directed($sformatf("two_step_slots_paced_%0d", variant), DIR_BOTH_SLOTS, 1'b0, PACE_LINE,
+                   variant);
+    end
+    run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
