@@ -59,6 +59,7 @@ class Scenario:
         self.args = [f"+SEED={seed}", "+MAX_CYCLES=400000"]
         self.codes = find_codes(cfg.m_max)
         self.slot_code = [None, None]
+        self.slot_index = [None, None]
         self.slot_valid = [0, 0]
         self.last_term = [1, 1]
         self.last_slot = [0, 0]
@@ -114,6 +115,7 @@ class Scenario:
             previous = index
         self.w(pm.TBL_COMMIT, slot)
         self.slot_code[slot] = pm.Code.from_words(words, self.cfg)
+        self.slot_index[slot] = code_index
         self.slot_valid[slot] = 1
 
     # descriptors
@@ -2275,7 +2277,7 @@ def dec_overrun_reset(cfg, seed, name):
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
 
-def regress_stream(sc):
+def regress_stream(sc, extra=None):
     """Frames of random length, rate and fate on LLR in, with jitter, bursts, sink stalls and soft resets."""
     cfg = sc.cfg
     rng = sc.rng
@@ -2317,20 +2319,45 @@ def regress_stream(sc):
                        "rate": rng.randrange(4), "term": 1})
     if len(groups[-1]) > cfg.dec_desc_depth:
         groups.append([groups[-1].pop()])
+
+    # Lost descriptors at the end of a group are taken only at the next group's first frame start, so the host
+    # waits for them to be the only ones queued before it pushes that group. Where they would leave the next
+    # group no room in the queue, their frames are sent after all.
+    waiting = []
+    for index, group in enumerate(groups[:-1]):
+        trailing = []
+        for frame in reversed(group):
+            if frame.get("fate") != "lost":
+                break
+            trailing.append(frame)
+        following = sum(1 for frame in groups[index + 1] if frame.get("fate") != "nodesc")
+        if len(trailing) + following > cfg.dec_desc_depth:
+            for frame in trailing:
+                del frame["fate"]
+            trailing = []
+        waiting.append(len(trailing))
+
+    # The pause before a group goes to its first frame that is sent.
     stream = LlrStream(sc)
+    pause = 0
     for index, group in enumerate(groups):
         if index:
-            group[0]["pause"] = cfg.dec_latency + 600
+            pause += cfg.dec_latency + 600
         for frame in group:
+            if pause and frame.get("fate") != "lost":
+                frame["pause"] = pause
+                pause = 0
             stream.add(frame)
             if frame.get("fate") in ("short", "noeof"):
                 frame["keep"] = rng.randint(1, max(1, len(frame["halves"]) - 1))
     counts = [sum(1 for frame in group if frame.get("fate") != "nodesc") for group in groups]
     pushed = 0
     start = None
+    group_ends = []
     for index, count in enumerate(counts):
         if index:
-            sc.q(pm.DEC_Q_STATUS, 0, 0xFF)
+            group_ends.append(len(sc.host))
+            sc.q(pm.DEC_Q_STATUS, waiting[index - 1], 0xFF)
             if rng.random() < 0.25:
                 sc.comment("decoder soft reset between groups")
                 sc.w(pm.CTRL, 2)
@@ -2344,7 +2371,8 @@ def regress_stream(sc):
         pushed += count
         if index == 0:
             start = host_time(sc)
-    stream.write(noisy(sc, rng.choice((0.0, 0.5, 0.7))), start)
+    group_ends.append(len(sc.host))
+    beats = stream.write(noisy(sc, rng.choice((0.0, 0.5, 0.7))), start)
     finish(sc)
     plan = []
     beat = 0
@@ -2352,14 +2380,45 @@ def regress_stream(sc):
         beat += rng.randint(1, 300)
         plan.append((beat, rng.choice((1, 3, 10, 40, 100))))
     sc.sink = plan
+    if extra is not None and extra.random() < 0.3:
+        sent = [index for index, group in enumerate(groups) if any(f.get("fate") != "lost" for f in group)]
+        stream_reset(sc, extra, beats, [group_ends[index] for index in sent], cfg.dec_latency + 600)
 
 
-def regress_loopback(sc):
+def stream_reset(sc, extra, beats, group_ends, pause):
+    """Decoder soft reset at the cycle of a random LLR beat, while its group is in flight.
+
+    The reset goes in ahead of the queue poll that ends the beat's group, which the host reaches before the
+    group's beats start. Records of the frames it cuts complete as aborted and are popped in order as before.
+    """
+    cycles = []
+    groups = []
+    cycle = -1
+    for gap, *_ in beats:
+        cycle += 1 + gap
+        if gap >= pause or not groups:
+            groups.append(len(cycles))
+        cycles.append(cycle)
+    pick = extra.randrange(len(cycles))
+    group = max(index for index, first in enumerate(groups) if first <= pick)
+    at = group_ends[min(group, len(group_ends) - 1)]
+    hold = extra.randint(1, 20)
+    sc.host[at:at] = [f"# decoder soft reset under traffic, at LLR beat {pick}", f"A {cycles[pick]}",
+                      f"W {pm.CTRL:x} 2 0", f"D {hold}", f"W {pm.CTRL:x} 0 0"]
+    # The reset flushes the lost descriptors that the next poll would wait for.
+    poll = at + 5
+    if poll < len(sc.host) and sc.host[poll].startswith(f"Q {pm.DEC_Q_STATUS:x} "):
+        sc.host[poll] = f"Q {pm.DEC_Q_STATUS:x} 0 ff 200000"
+
+
+def regress_loopback(sc, extra=None):
     """Random frames through both paths, with backpressure, a slow sink and soft resets."""
     cfg = sc.cfg
     rng = sc.rng
-    frames = random_frames(sc, rng.randint(6, 16), 5 * cfg.m_max, short_long=0.0)
+    short_long = extra.choice((0.0, 0.0, 0.1, 0.3)) if extra else 0.0
+    frames = random_frames(sc, rng.randint(6, 16), 5 * cfg.m_max, short_long=short_long)
     cut = rng.randrange(len(frames)) if rng.random() < 0.5 else None
+    hard = extra.randrange(1, len(frames)) if extra and extra.random() < 0.15 else None
     for i, frame in enumerate(frames):
         for path in (0, 1):
             if i >= 3 and sc.outstanding[path]:
@@ -2373,19 +2432,80 @@ def regress_loopback(sc):
                 sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
             sc.idle(rng.randint(0, 3 * cfg.m_max))
             sc.w(pm.CTRL, 1 << path)
+            if extra and extra.random() < 0.5:
+                sc.push(path, frame["length"], frame["slot"], 0, 1, tag=0xFFFF, expect=pm.SLVERR)
             sc.idle(rng.randint(1, 40))
             sc.w(pm.CTRL, 0)
             sc.last_term[path] = 1
             sc.drain(path)
             sc.idle(cfg.dec_latency + 400)
+        if extra:
+            # A hard reset right after a cut or a long frame could leave information beats that are still to
+            # be dropped, and they would then start the next frame.
+            long_before = i and frames[i - 1].get("beats", 0) > frames[i - 1]["length"]
+            host_extras(sc, extra, frames[:i], i == hard and i != cut and not long_before)
         for path in (0, 1):
             sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"],
                     tag=frame.setdefault("tag", (0x100 + i) & 0xFFFF))
-        sc.frame_beats(frame["length"], marker_rate=0.05)
+        sc.frame_beats(frame["length"], beats=frame.get("beats"), marker_rate=0.05)
     finish(sc)
-    extra = [f"+SINK_READY_PCT={rng.choice((100, 95, 60, 30))}", f"+SINK_STALL_BURST={rng.choice((1, 3, 20))}",
-             f"+CODED_READY_PCT={rng.choice((100, 100, 80))}"]
-    loopback_args(sc, rng.choice((300, 600, 750)), delay=rng.randint(1, 9), extra=extra)
+    args = [f"+SINK_READY_PCT={rng.choice((100, 95, 60, 30))}", f"+SINK_STALL_BURST={rng.choice((1, 3, 20))}",
+            f"+CODED_READY_PCT={rng.choice((100, 100, 80))}"]
+    if extra:
+        if extra.random() < 0.2:
+            # The run ends after a quiet time of twice the decoder latency plus 400 cycles with no decoded
+            # beat, so a slow sink must still take a beat well within that time.
+            ready, burst = extra.choice(((10, 1), (15, 3)))
+            args[0:2] = [f"+SINK_READY_PCT={ready}", f"+SINK_STALL_BURST={burst}"]
+        if extra.random() < 0.2:
+            args[2] = f"+CODED_READY_PCT={extra.choice((10, 30, 50))}"
+        args.append(f"+INFO_GAP_PCT={extra.choice((0, 0, 0, 10, 50))}")
+    loopback_args(sc, rng.choice((300, 600, 750)), delay=rng.randint(1, 9), extra=args)
+
+
+def host_extras(sc, extra, sent, hard):
+    """Host actions between two loopback frames: a hard reset, decoder settings, a table reload under
+    traffic, counter clears and interrupt writes. `sent` holds the frames pushed so far."""
+    cfg = sc.cfg
+    if hard:
+        # The encoder is drained first, so that the next information beat starts the next frame.
+        sc.comment("hard reset with decoder frames in flight")
+        sc.drain(0)
+        sc.idle(extra.randint(0, cfg.dec_latency))
+        sc.hard_reset(extra.randint(1, 5))
+        for slot in (0, 1):
+            sc.load_slot(slot, sc.slot_index[slot])
+    if extra.random() < 0.15:
+        sc.comment("decoder settings for the next fresh chain")
+        sc.w(pm.DEC_CFG, extra.randint(1, cfg.num_proc) | extra.choice((0, 1, 1, 2, 3, 31)) << 8)
+    if extra.random() < 0.03:
+        sc.w(pm.DEC_CFG, extra.choice((0, cfg.num_proc + 1, 255)) | 1 << 8, pm.SLVERR)
+    if extra.random() < 0.1:
+        slot_of = {frame["tag"]: frame["slot"] for frame in sent}
+        busy = {slot_of[tag] for path in (0, 1) for tag in sc.outstanding[path]}
+        busy |= {sc.last_slot[path] for path in (0, 1) if not sc.last_term[path]}
+        free = [slot for slot in (0, 1) if slot not in busy]
+        if free:
+            slot = extra.choice(free)
+            sc.comment(f"table reload of slot {slot} with frames of the other slot in flight")
+            sc.load_slot(slot, extra.randrange(len(sc.codes)))
+        open_chains = sorted({sc.last_slot[path] for path in (0, 1) if not sc.last_term[path]})
+        if not free and open_chains:
+            slot = extra.choice(open_chains)
+            sc.comment(f"table write to slot {slot}, which an open chain holds")
+            sc.w(pm.TBL_ADDR, slot << 16)
+            sc.w(pm.TBL_DATA, 0, pm.SLVERR)
+    if extra.random() < 0.05:
+        path = extra.randrange(2)
+        sc.comment("refused pushes")
+        sc.push(path, 0, 0, 0, 1, tag=0xFFFE)
+        if not sc.last_term[path]:
+            sc.push(path, 1, 1 - sc.last_slot[path], 0, 1, tag=0xFFFD)
+    if extra.random() < 0.05:
+        sc.w(pm.COUNTERS + 4 * extra.randrange(pm.NUM_CNT), extra.getrandbits(32))
+    if extra.random() < 0.05:
+        sc.w(pm.IRQ_ENABLE, extra.getrandbits(15))
+        sc.w(pm.IRQ_STATUS, extra.getrandbits(15))
 
 
 def regress(seed, out):
@@ -2396,11 +2516,19 @@ def regress(seed, out):
     name = f"regress_{seed}"
     kind = "stream" if rng.random() < 0.5 else "loopback"
     sc = Scenario(name, cfg, seed, loopback=int(kind == "loopback"), path="dec")
-    setup(sc)
+    # Draws added after the first regressions come from a generator of their own, so that the frames,
+    # fates and timing that a seed drew before stay as they were.
+    extra = random.Random((1 << 32) + seed)
+    codes = (0, 1)
+    if extra.random() < 0.5:
+        codes = tuple(extra.sample(range(len(sc.codes)), 2))
+    setup(sc, codes)
+    if extra.random() < 0.3:
+        sc.w(pm.DEC_CFG, extra.randint(1, cfg.num_proc) | extra.choice((0, 1, 2, 3, 31)) << 8)
     if kind == "stream":
-        regress_stream(sc)
+        regress_stream(sc, extra)
     else:
-        regress_loopback(sc)
+        regress_loopback(sc, extra)
     sc.args[1] = "+MAX_CYCLES=2000000"
     sc.write(out)
     return name, cfg_text(cfg)
