@@ -89,6 +89,7 @@ class Checker:
         self.port_delays_checked = 0
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
+        self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
 
     def fail(self, cycle, what, expected, got):
         raise Mismatch(f"{self.name} seed {self.seed} cycle {cycle}: {what}: expected {expected}, got {got}")
@@ -201,6 +202,21 @@ class Checker:
                 self.fail(cycle, what + " (TBL_STATUS)", f"{expected:08x}", f"{data & mask:08x}")
             return
 
+    def on_irq(self, cycle, level):
+        """The irq pin against IRQ_STATUS AND IRQ_ENABLE, with the slack of a register read."""
+        self.enable_log.append((cycle, self.regs.irq_enable))
+        enables = {value for when, value in self.enable_log if when >= cycle - 4} | {self.regs.irq_enable}
+
+        def irq_check(irq=self.regs.irq):
+            windows = [irq[bit].window(cycle, 8) for bit in range(pm.IRQ_W)]
+            for enable in enables:
+                could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
+                must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
+                if (could if level else not must):
+                    return True, None, None
+            return False, f"irq {int(not level)} (enable {sorted(enables)})", f"irq {level}"
+        self.defer(cycle, "irq pin", irq_check)
+
     def readable(self, addr):
         return (addr in (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE,
                          pm.LAT_DEC, pm.LAT_DEC_PORT_REG, pm.LAT_ENC_REG, pm.ENC_DESC_LEN, pm.ENC_Q_STATUS,
@@ -218,6 +234,11 @@ class Checker:
         words = record.words()
         expected = words[word]
         mask = 0xFFFFFFFF
+        if record.may_abort:
+            aborted = [pm.status_word(pm.ST_ABORTED | (record.status & pm.ST_TERMINATED)) | record.desc.tag << 16,
+                       0, 0, 0][word]
+            if data in (aborted, aborted & 0xFFF):
+                return True, None, None
         if record.status & pm.ST_ABORTED and word == 0:
             # An aborted record may show its tag or zero.
             mask = 0xFFF if data >> 16 == 0 else mask
@@ -582,7 +603,7 @@ class Checker:
             "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
             "DSTALL": lambda c, f: None,
             "RST": lambda c, f: self.on_rst(c, f[0]),
-            "IRQ": lambda c, f: None,
+            "IRQ": lambda c, f: self.on_irq(c, f[0]),
             "EV": lambda c, f: None,
         }
         handlers = self.handler_table(handlers)

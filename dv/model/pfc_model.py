@@ -462,6 +462,7 @@ class Record:
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
     bound_next: object = None  # frame bound right after this lost descriptor
+    may_abort: bool = False    # a soft reset came inside its completion window
 
     def words(self):
         word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
@@ -769,8 +770,6 @@ class Registers:
                     path.in_reset = True
                     self.last_term[bit] = 1
                 if not (self.ctrl >> bit) & 1:
-                    if (old >> bit) & 1 and hasattr(path, "soft_release"):
-                        path.soft_release(cycle)
                     path.in_reset = False
             return OKAY
         if addr == DEC_CFG:
@@ -1008,7 +1007,6 @@ class DecoderPath:
         self.events = []
         self.in_reset = False
         self.rst_low = True
-        self.release = -1
         self._flush()
 
     def _flush(self):
@@ -1081,12 +1079,13 @@ class DecoderPath:
                 record.done_late = None
                 record.bound_next = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
+            elif not record.steps and record.done_late is not None and record.done_late >= cycle:
+                # A record with no step completes at a time known only within a window, so a reset inside
+                # the window may abort it instead.
+                record.may_abort = True
         self.queue = []
         self.cuts.append((cycle, False))
         self._flush()
-
-    def soft_release(self, cycle):
-        self.release = cycle
 
     def event(self, cycle, counter, amount=1):
         self.events.append((cycle, counter, amount))
@@ -1320,7 +1319,9 @@ class DecoderPath:
         return release
 
     def llr(self, cycle, tdata, tuser, tlast):
-        if self.rst_low or self.in_reset or cycle <= self.release:
+        # CTRL changes at the edge before the B handshake of its write, so a beat in the cycle of a release
+        # handshake is taken, as an information beat is.
+        if self.rst_low or self.in_reset:
             return
         lanes = self.cfg.lanes
         user = unpack_packed_user(tuser)
