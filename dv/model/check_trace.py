@@ -90,6 +90,7 @@ class Checker:
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
         self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
+        self.optional = set()  # lost records whose DEC_LOST count a soft reset may have prevented
 
     def fail(self, cycle, what, expected, got):
         raise Mismatch(f"{self.name} seed {self.seed} cycle {cycle}: {what}: expected {expected}, got {got}")
@@ -104,12 +105,24 @@ class Checker:
     # host
     def on_axw(self, cycle, addr, data, resp):
         result = self.regs.write(cycle, addr, data)
+        if addr == pm.CTRL:
+            self.optional_lost()
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
             return
         if result != resp:
             self.fail(cycle, f"write {addr:03x} <- {data:08x} response", result, resp)
+
+    def optional_lost(self):
+        """A lost take has a lower bound on its slot only, so a soft reset inside its window may abort the
+        descriptor instead, and then DEC_LOST does not count it."""
+        for record in self.dec.records:
+            if record.may_abort and record.status & pm.ST_LOST and id(record) not in self.optional:
+                self.optional.add(id(record))
+                for log in (self.regs.counters[pm.CNT_DEC_LOST], self.regs.irq[pm.CNT_DEC_LOST]):
+                    log.events = [(when, amount, float("inf") if when == record.done_cycle else last)
+                                  for when, amount, last in log.events]
 
     def on_axr(self, cycle, addr, data, resp):
         regs, cfg = self.regs, self.cfg

@@ -653,10 +653,13 @@ class EncoderPath:
         self._emit(frame, data & self.cfg.lane_mask, user & 1, cycle)
         self.mid_frame = not last
         if last or frame["data"] == record.desc.length:
+            # The short or long input is found at this beat, and it counts even if a reset aborts the frame.
             if last and frame["data"] < record.desc.length:
                 record.status |= ST_SHORT
+                self.events.append((cycle, CNT_ENC_SHORT, 1))
             if not last:
                 record.status |= ST_LONG
+                self.events.append((cycle, CNT_ENC_LONG, 1))
                 frame["excess"] = True
                 self.irregular = True
             self._finish_data(cycle)
@@ -668,10 +671,6 @@ class EncoderPath:
             record = half.record
             record.done_cycle = cycle
             self.events.append((cycle, CNT_ENC_FRAMES, 1))
-            if record.status & ST_SHORT:
-                self.events.append((cycle, CNT_ENC_SHORT, 1))
-            if record.status & ST_LONG:
-                self.events.append((cycle, CNT_ENC_LONG, 1))
             if record.status & ST_TERM_FAIL:
                 self.events.append((cycle, CNT_TERM_FAIL, 1))
 
