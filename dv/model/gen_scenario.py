@@ -2322,9 +2322,13 @@ def regress_stream(sc, extra=None):
 
     # Lost descriptors at the end of a group are taken only at the next group's first frame start, so the host
     # waits for them to be the only ones queued before it pushes that group. Where they would leave the next
-    # group no room in the queue, their frames are sent after all.
+    # group no room in the queue, their frames are sent after all. A frame with no eof would also end only at
+    # that frame start, and the host may have to pop its record first, so the last one of a group gets its eof.
     waiting = []
     for index, group in enumerate(groups[:-1]):
+        sent = [frame for frame in group if frame.get("fate") != "lost"]
+        if sent and sent[-1].get("fate") == "noeof":
+            sent[-1]["fate"] = "short"
         trailing = []
         for frame in reversed(group):
             if frame.get("fate") != "lost":
