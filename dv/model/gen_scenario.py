@@ -2407,6 +2407,12 @@ def stream_reset(sc, extra, beats, group_ends, pause):
     group = max(index for index, first in enumerate(groups) if first <= pick)
     at = group_ends[min(group, len(group_ends) - 1)]
     hold = extra.randint(1, 20)
+
+    # The reset ends any open chain, so a push that continues the chain in the other slot would then be taken.
+    push = f"W {pm.DEC_DESC_PUSH:x} "
+    following = next((line for line in sc.host[at:] if line.startswith(push)), None)
+    if following is not None and int(following.split()[3], 16) != pm.OKAY:
+        return
     sc.host[at:at] = [f"# decoder soft reset under traffic, at LLR beat {pick}", f"A {cycles[pick]}",
                       f"W {pm.CTRL:x} 2 0", f"D {hold}", f"W {pm.CTRL:x} 0 0"]
     # The reset flushes the lost descriptors that the next poll would wait for.
