@@ -641,6 +641,11 @@ class Checker:
                     self.regs.event(*event)
                     self.totals[event[1]] += event[2] if len(event) > 2 else 1
                 path.events.clear()
+        self.enc.settle()
+        for event in self.enc.events:
+            self.regs.event(*event)
+            self.totals[event[1]] += event[2]
+        self.enc.events.clear()
         last_cycle = self.trace[-1][0] if self.trace else 0
         if self.enc.halves and not self.enc.in_reset:
             half = self.enc.halves[0]

@@ -463,6 +463,8 @@ class Record:
     refused_pops: list = field(default_factory=list)
     bound_next: object = None  # frame bound right after this lost descriptor
     may_abort: bool = False    # a soft reset came inside its completion window
+    found: tuple = None        # (cycle, counter) of a short or long input not yet logged
+    excess_done: bool = False  # the excess beats of a long input have all been taken
 
     def words(self):
         word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
@@ -560,8 +562,23 @@ class EncoderPath:
             return False
         return True if len(self.queue) >= depth else None
 
+    def _log_found(self, record, latest):
+        """ENC_SHORT or ENC_LONG, counted between the beat that reveals it and the end of the frame's data
+        and excess beats, or not at all when a soft reset cuts the frame first."""
+        found, counter = record.found
+        record.found = None
+        self.events.append((found, counter, 1, latest))
+
+    def settle(self):
+        """At the end of a run, a short or long input whose frame never ended may or may not have counted."""
+        for record in self.records:
+            if record.found:
+                self._log_found(record, float("inf"))
+
     def soft_reset(self, cycle):
         for record in self.records:
+            if record.found:
+                self._log_found(record, float("inf"))
             if record.done_cycle is None:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = 0
@@ -648,18 +665,20 @@ class EncoderPath:
             if last:
                 self.current = None
                 self.mid_frame = False
+                record.excess_done = True
+                if record.done_cycle is not None:
+                    self._log_found(record, cycle)
             return
         frame["data"] += 1
         self._emit(frame, data & self.cfg.lane_mask, user & 1, cycle)
         self.mid_frame = not last
         if last or frame["data"] == record.desc.length:
-            # The short or long input is found at this beat, and it counts even if a reset aborts the frame.
             if last and frame["data"] < record.desc.length:
                 record.status |= ST_SHORT
-                self.events.append((cycle, CNT_ENC_SHORT, 1))
+                record.found = (cycle, CNT_ENC_SHORT)
             if not last:
                 record.status |= ST_LONG
-                self.events.append((cycle, CNT_ENC_LONG, 1))
+                record.found = (cycle, CNT_ENC_LONG)
                 frame["excess"] = True
                 self.irregular = True
             self._finish_data(cycle)
@@ -671,6 +690,8 @@ class EncoderPath:
             record = half.record
             record.done_cycle = cycle
             self.events.append((cycle, CNT_ENC_FRAMES, 1))
+            if record.found and (record.found[1] == CNT_ENC_SHORT or record.excess_done):
+                self._log_found(record, cycle)
             if record.status & ST_TERM_FAIL:
                 self.events.append((cycle, CNT_TERM_FAIL, 1))
 
@@ -725,10 +746,10 @@ class Registers:
         self.last_desc = [None, None]
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
-    def event(self, cycle, counter, amount=1):
-        self.counters[counter].add(cycle, amount)
+    def event(self, cycle, counter, amount=1, latest=None):
+        self.counters[counter].add(cycle, amount, latest)
         if counter < IRQ_W:
-            self.irq[counter].add(cycle, 1)
+            self.irq[counter].add(cycle, 1, latest)
 
     def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
