@@ -2339,7 +2339,7 @@ def regress_stream(sc, extra=None):
             for frame in trailing:
                 del frame["fate"]
             trailing = []
-        waiting.append(len(trailing))
+        waiting.append(trailing)
 
     # The pause before a group goes to its first frame that is sent.
     stream = LlrStream(sc)
@@ -2360,8 +2360,9 @@ def regress_stream(sc, extra=None):
     group_ends = []
     for index, count in enumerate(counts):
         if index:
+            # Only the lost descriptors that were accepted stay queued.
             group_ends.append(len(sc.host))
-            sc.q(pm.DEC_Q_STATUS, waiting[index - 1], 0xFF)
+            sc.q(pm.DEC_Q_STATUS, sum(frame["tag"] in sc.outstanding[1] for frame in waiting[index - 1]), 0xFF)
             if rng.random() < 0.25:
                 sc.comment("decoder soft reset between groups")
                 sc.w(pm.CTRL, 2)
