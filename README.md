@@ -65,7 +65,7 @@ These targets run outside CI:
 | Target | What it runs |
 |---|---|
 | `sweep` | three decoder scenarios (loopback, binding, rates) on each of eleven further builds |
-| `regress SEEDS=N` | random traffic of every kind (soft resets, overruns, output FIFO overflows, lost descriptors) on N seeds over four small builds |
+| `regress SEEDS=N` | random traffic of every kind (soft resets between frames and at any beat, hard resets, overruns, output FIFO overflows, lost descriptors, short and long frames on both paths, table reloads under traffic, refused pushes and table writes, decoder settings, every stored code of the build) on N seeds over four small builds |
 | `coverage` | `make test` followed by `make coverage-report` |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
 | `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (about 20 minutes on a loaded machine); a proof that fails or does not decide fails the target |
