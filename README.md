@@ -142,7 +142,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 675 of 675 (100%) and branches 999 of 1,002 (99.7%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the three missed branches are in `pfc_rmrx_bind` (1) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 19 s for one whole `bash .ci/run` on a clean clone of 35885ff with an empty HOME and 8 cores, with a testbench build and its simulations on two cores of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167), in 5 min 23 s with `JOBS=3` on a shared machine; the latency checker checked 445 frame starts against their place, 921 against the continuous frame before and 1,407 against the records before them, and left 41 of 2,814 unchecked (27 behind a frame with steps but no decoded beat); 52 frame starts could bind or not by the slot of their comparison, 14 beats had no known slot and were timed by the trace checker only; no wait saturated | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167) with the draws of the generator at ee83c7f, in 12 min 34 s with `JOBS=2` on a loaded shared machine; the latency checker checked 527 frame starts against their place, 848 against the continuous frame before and 1,314 against the records before them, and left 41 of 2,730 unchecked (29 behind a frame with steps but no decoded beat); no frame start could bind or not by the slot of its comparison, 10 beats had no known slot and were timed by the trace checker only; no wait saturated. Seeds 201 to 700 give 499 passes and one listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (0369167), in 4 min 59 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
