@@ -89,6 +89,8 @@ class Checker:
         self.port_delays_checked = 0
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
+        self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
+        self.optional = set()  # lost records whose DEC_LOST count a soft reset may have prevented
 
     def fail(self, cycle, what, expected, got):
         raise Mismatch(f"{self.name} seed {self.seed} cycle {cycle}: {what}: expected {expected}, got {got}")
@@ -103,12 +105,24 @@ class Checker:
     # host
     def on_axw(self, cycle, addr, data, resp):
         result = self.regs.write(cycle, addr, data)
+        if addr == pm.CTRL:
+            self.optional_lost()
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
             return
         if result != resp:
             self.fail(cycle, f"write {addr:03x} <- {data:08x} response", result, resp)
+
+    def optional_lost(self):
+        """A lost take has a lower bound on its slot only, so a soft reset inside its window may abort the
+        descriptor instead, and then DEC_LOST does not count it."""
+        for record in self.dec.records:
+            if record.may_abort and record.status & pm.ST_LOST and id(record) not in self.optional:
+                self.optional.add(id(record))
+                for log in (self.regs.counters[pm.CNT_DEC_LOST], self.regs.irq[pm.CNT_DEC_LOST]):
+                    log.events = [(when, amount, float("inf") if when == record.done_cycle else last)
+                                  for when, amount, last in log.events]
 
     def on_axr(self, cycle, addr, data, resp):
         regs, cfg = self.regs, self.cfg
@@ -201,6 +215,21 @@ class Checker:
                 self.fail(cycle, what + " (TBL_STATUS)", f"{expected:08x}", f"{data & mask:08x}")
             return
 
+    def on_irq(self, cycle, level):
+        """The irq pin against IRQ_STATUS AND IRQ_ENABLE, with the slack of a register read."""
+        self.enable_log.append((cycle, self.regs.irq_enable))
+        enables = {value for when, value in self.enable_log if when >= cycle - 4} | {self.regs.irq_enable}
+
+        def irq_check(irq=self.regs.irq):
+            windows = [irq[bit].window(cycle, 8) for bit in range(pm.IRQ_W)]
+            for enable in enables:
+                could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
+                must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
+                if (could if level else not must):
+                    return True, None, None
+            return False, f"irq {int(not level)} (enable {sorted(enables)})", f"irq {level}"
+        self.defer(cycle, "irq pin", irq_check)
+
     def readable(self, addr):
         return (addr in (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE,
                          pm.LAT_DEC, pm.LAT_DEC_PORT_REG, pm.LAT_ENC_REG, pm.ENC_DESC_LEN, pm.ENC_Q_STATUS,
@@ -218,6 +247,11 @@ class Checker:
         words = record.words()
         expected = words[word]
         mask = 0xFFFFFFFF
+        if record.may_abort:
+            aborted = [pm.status_word(pm.ST_ABORTED | (record.status & pm.ST_TERMINATED)) | record.desc.tag << 16,
+                       0, 0, 0][word]
+            if data in (aborted, aborted & 0xFFF):
+                return True, None, None
         if record.status & pm.ST_ABORTED and word == 0:
             # An aborted record may show its tag or zero.
             mask = 0xFFF if data >> 16 == 0 else mask
@@ -582,7 +616,7 @@ class Checker:
             "DEC": lambda c, f: self.dec.decoded(c, *f[:3]),
             "DSTALL": lambda c, f: None,
             "RST": lambda c, f: self.on_rst(c, f[0]),
-            "IRQ": lambda c, f: None,
+            "IRQ": lambda c, f: self.on_irq(c, f[0]),
             "EV": lambda c, f: None,
         }
         handlers = self.handler_table(handlers)
@@ -607,6 +641,11 @@ class Checker:
                     self.regs.event(*event)
                     self.totals[event[1]] += event[2] if len(event) > 2 else 1
                 path.events.clear()
+        self.enc.settle()
+        for event in self.enc.events:
+            self.regs.event(*event)
+            self.totals[event[1]] += event[2]
+        self.enc.events.clear()
         last_cycle = self.trace[-1][0] if self.trace else 0
         if self.enc.halves and not self.enc.in_reset:
             half = self.enc.halves[0]

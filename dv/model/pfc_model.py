@@ -462,6 +462,9 @@ class Record:
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
     bound_next: object = None  # frame bound right after this lost descriptor
+    may_abort: bool = False    # a soft reset came inside its completion window
+    found: tuple = None        # (cycle, counter) of a short or long input not yet logged
+    excess_done: bool = False  # the excess beats of a long input have all been taken
 
     def words(self):
         word0 = (status_word(self.status) & 0xFFF) | self.desc.tag << 16
@@ -559,8 +562,23 @@ class EncoderPath:
             return False
         return True if len(self.queue) >= depth else None
 
+    def _log_found(self, record, latest):
+        """ENC_SHORT or ENC_LONG, counted between the beat that reveals it and the end of the frame's data
+        and excess beats, or not at all when a soft reset cuts the frame first."""
+        found, counter = record.found
+        record.found = None
+        self.events.append((found, counter, 1, latest))
+
+    def settle(self):
+        """At the end of a run, a short or long input whose frame never ended may or may not have counted."""
+        for record in self.records:
+            if record.found:
+                self._log_found(record, float("inf"))
+
     def soft_reset(self, cycle):
         for record in self.records:
+            if record.found:
+                self._log_found(record, float("inf"))
             if record.done_cycle is None:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = 0
@@ -647,6 +665,9 @@ class EncoderPath:
             if last:
                 self.current = None
                 self.mid_frame = False
+                record.excess_done = True
+                if record.done_cycle is not None:
+                    self._log_found(record, cycle)
             return
         frame["data"] += 1
         self._emit(frame, data & self.cfg.lane_mask, user & 1, cycle)
@@ -654,8 +675,10 @@ class EncoderPath:
         if last or frame["data"] == record.desc.length:
             if last and frame["data"] < record.desc.length:
                 record.status |= ST_SHORT
+                record.found = (cycle, CNT_ENC_SHORT)
             if not last:
                 record.status |= ST_LONG
+                record.found = (cycle, CNT_ENC_LONG)
                 frame["excess"] = True
                 self.irregular = True
             self._finish_data(cycle)
@@ -667,10 +690,8 @@ class EncoderPath:
             record = half.record
             record.done_cycle = cycle
             self.events.append((cycle, CNT_ENC_FRAMES, 1))
-            if record.status & ST_SHORT:
-                self.events.append((cycle, CNT_ENC_SHORT, 1))
-            if record.status & ST_LONG:
-                self.events.append((cycle, CNT_ENC_LONG, 1))
+            if record.found and (record.found[1] == CNT_ENC_SHORT or record.excess_done):
+                self._log_found(record, cycle)
             if record.status & ST_TERM_FAIL:
                 self.events.append((cycle, CNT_TERM_FAIL, 1))
 
@@ -725,10 +746,10 @@ class Registers:
         self.last_desc = [None, None]
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
-    def event(self, cycle, counter, amount=1):
-        self.counters[counter].add(cycle, amount)
+    def event(self, cycle, counter, amount=1, latest=None):
+        self.counters[counter].add(cycle, amount, latest)
         if counter < IRQ_W:
-            self.irq[counter].add(cycle, 1)
+            self.irq[counter].add(cycle, 1, latest)
 
     def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
@@ -769,8 +790,6 @@ class Registers:
                     path.in_reset = True
                     self.last_term[bit] = 1
                 if not (self.ctrl >> bit) & 1:
-                    if (old >> bit) & 1 and hasattr(path, "soft_release"):
-                        path.soft_release(cycle)
                     path.in_reset = False
             return OKAY
         if addr == DEC_CFG:
@@ -1008,7 +1027,6 @@ class DecoderPath:
         self.events = []
         self.in_reset = False
         self.rst_low = True
-        self.release = -1
         self._flush()
 
     def _flush(self):
@@ -1081,12 +1099,13 @@ class DecoderPath:
                 record.done_late = None
                 record.bound_next = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
+            elif not record.steps and record.done_late is not None and record.done_late >= cycle:
+                # A record with no step completes at a time known only within a window, so a reset inside
+                # the window may abort it instead.
+                record.may_abort = True
         self.queue = []
         self.cuts.append((cycle, False))
         self._flush()
-
-    def soft_release(self, cycle):
-        self.release = cycle
 
     def event(self, cycle, counter, amount=1):
         self.events.append((cycle, counter, amount))
@@ -1320,7 +1339,9 @@ class DecoderPath:
         return release
 
     def llr(self, cycle, tdata, tuser, tlast):
-        if self.rst_low or self.in_reset or cycle <= self.release:
+        # CTRL changes at the edge before the B handshake of its write, so a beat in the cycle of a release
+        # handshake is taken, as an information beat is.
+        if self.rst_low or self.in_reset:
             return
         lanes = self.cfg.lanes
         user = unpack_packed_user(tuser)
