@@ -343,35 +343,30 @@ yet, and their tests run against the window design that remains.
        step one slot late, so UNDERRUN counts a gap that the slot rule
        does not give and every later wait grows.
      - major
-     - Planned: a registered search of the first frame-start queue entries
-       finds the first frame start that can still meet a descriptor, and
-       the drop run jumps there. Not built. Within the window the drop run
-       already passes every frame start that is known to have no
-       descriptor, also behind a frame that binds in the same cycle, where
-       the comparisons with the entry behind the head are used. Two cases
-       still cost the slot, and neither can be fixed in the window. A bind
-       in the cycle after a take has no comparison with the entry behind
-       the head, because that entry was two behind the head when the
-       comparisons were registered and the descriptor queue does not show
-       it, so its run ends at the second frame start. Stale frames that are
-       still in the buffer RAM when the run starts reach the window at one
-       beat per cycle, and only a read position that jumps past them, as
-       planned, saves the slot.
-     - tb_pfc_rmrx (``stale_lost_*`` passes; ``stale_bursts_packed``,
-       ``stale_bursts_jitter`` and ``bind_stale_packed`` fail and are
-       listed as known issues)
+     - Stale frames still in the buffer RAM are skipped on the read side.
+       Flops beside the RAM keep each word's frame starts with their tags
+       and a sticky flag for a tag older than the head, and behind a stale
+       frame the leading words whose frame starts are all stale are passed
+       in the cycle they would be read. Their beats are freed and counted
+       in NO_DESC with the last half that went to the window. The first
+       frame start in the RAM that is not stale is compared with the head
+       for lost takes. In the window, a bind in the cycle after a take ends
+       its run at the first frame start behind the entry now binding,
+       because tags follow the queue order. A lost take that only the
+       frame start behind a stale run reveals still waits for that frame
+       start in the window and can cost the slot.
+     - tb_pfc_rmrx (``stale_lost_*`` and ``bind_stale_packed`` pass;
+       ``stale_bursts_packed`` and ``stale_bursts_jitter`` fail on some
+       seeds and are listed as known issues)
    * - DR-24
      - A small frame-start queue. One-step frames at rate 2/3 can be a
        single half, two can arrive in a beat, and about 40 frame starts
        can wait behind lost descriptors. A push into a full queue loses a
        frame start, and its descriptor later completes as lost.
      - major
-     - Planned: one queue entry per half of the store, with an assertion
-       that a push never finds it full. Not built, so no frame start can
-       be lost this way today. The lost-descriptor takes look past the
-       window at one register, which keeps only the first frame start
-       behind the window. A later one is not dropped, because it still
-       reaches the window, and takes wait for it there.
+     - The frame starts are kept per word of the buffer RAM, two per word,
+       so none can be lost. Frame starts in the window ride with their
+       halves.
      - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``), binds
        and DEC_LOST checked against the model
    * - DR-25

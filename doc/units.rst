@@ -90,9 +90,11 @@ pfc_rmrx to pfc_dec_core and pfc_time
   index in one pfc_ram_1r1w word (cut flags stay in flops, because a drop
   sets them after the write) and splits beats into a window of half
   records, each with registered comparisons of its tag with the descriptor
-  head and the entry behind it. pfc_rmrx_bind holds the comparison age,
-  the drop runs and the NO_DESC count, and pfc_rmrx_chain the chain
-  position and tail length of the head. The decision stage
+  head and the entry behind it. pfc_rmrx_fsq keeps the frame starts of the
+  words in the buffer RAM and skips runs of stale frames there.
+  pfc_rmrx_bind holds the comparison age, the drop runs and the NO_DESC
+  count, and pfc_rmrx_chain the chain position and tail length of the
+  head. The decision stage
   (pfc_rmrx_step) binds frames on those comparisons, at most one take per
   slot, and emits each step with the half index of its u half and the
   bound descriptor's rate and slot. pfc_rmrx_issue reads the store at that
@@ -158,26 +160,47 @@ pfc_rmrx to pfc_dec_core and pfc_time
 
   A drop run passes every frame start in the window that is known to have
   no descriptor, also behind a frame that binds in the same cycle, where
-  the comparisons with the entry behind the head decide. Two cases still
-  cost the next bound frame a slot, and both are listed as known issues:
+  the comparisons with the entry behind the head decide. When that frame
+  binds in the cycle after a take, the entry was two behind the head when
+  the window's comparisons were registered. Tags follow the order of the
+  queue, so the run then passes every frame start that is not behind the
+  entry now binding. A frame start with a tag between that entry and the
+  one behind it ends the run early.
 
-  - A frame that binds in the cycle after a take. The entry behind the new
-    head was two behind the head when the window's comparisons were
-    registered, so none exists for it, and the run ends at the second frame
-    start behind the step.
-  - Stale frames that are still in the buffer RAM when the run starts. They
-    reach the window at one beat per cycle, and the run cannot pass them
-    before they arrive.
+  Frames with no descriptor that are still in the buffer RAM when a run
+  starts would reach the window at one beat per cycle. pfc_rmrx_fsq
+  therefore keeps the frame starts of every RAM word in flops beside the
+  RAM, with their tags and a stale flag. A frame start is stale when its
+  tag is older than a valid head. The head only moves on to later tags and
+  a frame start in the RAM cannot be bound, so the flag is sticky and is
+  refreshed on the head of every cycle. The read side uses the flags in two
+  ways:
 
-  Once a beat finds the window nearly full, every beat of a packed stream
-  goes through the buffer RAM and reaches the window two cycles after a
-  bypassed beat would, until the input pauses. Lost-descriptor takes would
-  then start two slots late. pfc_rmrx_bind therefore keeps the first frame
-  start accepted behind the window in a register, with its tag and its
-  registered comparisons, and a take acts on it when no frame start in the
-  window meets a descriptor. A later frame start behind it is not kept, and
-  after the kept one enters the window, takes wait for the window until the
-  buffer RAM drains.
+  - Behind a stale frame, the leading words whose frame starts are all
+    stale are skipped, and the next word is read in the same cycle. Every
+    half of them would be dropped for want of a descriptor. The frame of
+    the last half that went to the window is tracked for this, and its
+    stale flag is taken when it leaves the RAM and not refreshed, because
+    that frame may still bind. Words skipped in a cycle do not hold back a
+    bypass.
+  - The first frame start that is not stale, in the RAM or in the beat
+    stored in this cycle, has its comparisons with the head and the entry
+    behind it registered. A lost-descriptor take acts on them when no frame
+    start in the window meets a descriptor. Without this, lost takes behind
+    a packed stream would start two slots late, because every beat then
+    goes through the buffer RAM and reaches the window two cycles after a
+    bypassed beat would.
+
+  The skipped beats follow the last half that went to the window, which
+  carries their number in its record. They are freed for OVERRUN and
+  counted in NO_DESC when that half is consumed, as the reference model frees a beat
+  of a frame with no descriptor once the beats before it are freed. When
+  no such half is left, or it is consumed in the same cycle, they are freed
+  and counted at once. A drop whose last accepted beat was skipped sets its
+  cut on the carrying half. With no carrying half the skip waits while a
+  full buffer decides a beat, so that every cut has a half. The NO_DESC
+  walk of a soft reset does not count skipped beats whose carrying half is
+  still in the window.
 
   The overrun decision is kept off the loop. The buffer never holds more
   than ``llr_buf_depth`` beats, so a beat that finds it full is kept only

@@ -26,6 +26,7 @@ rtl/pfc_time.sv
 rtl/pfc_synd.sv
 rtl/pfc_dout_fifo.sv
 rtl/pfc_dout.sv
+rtl/pfc_rmrx_fsq.sv
 rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_bind.sv
 rtl/pfc_rmrx_chain.sv

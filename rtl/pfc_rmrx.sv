@@ -77,6 +77,7 @@ module pfc_rmrx #(
   localparam int unsigned STORED_W = $clog2(
       CFG.llr_buf_depth + 6
   );  // beats in the RAM and the read
+  localparam int unsigned SKIP_W = $clog2(CFG.llr_buf_depth + 5);  // beats skipped in the RAM
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
@@ -100,6 +101,7 @@ module pfc_rmrx #(
     logic               behind;       // the head of the previous cycle was lost
     logic               match_next;   // the same for the entry behind that head
     logic               behind_next;
+    logic [SKIP_W-1:0]  skipped;      // stale beats skipped in the RAM after this half
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -154,6 +156,10 @@ module pfc_rmrx #(
   logic [7:0] flight_head;
   logic [7:0] flight_next;
   logic stored;
+  logic [SKIP_W-1:0] skip_free;
+  logic ahead_valid;
+  logic ahead_behind;
+  logic ahead_behind_next;
   logic [STORED_W-1:0] stored_beats;
   logic stored_clear;
   logic store_write;
@@ -195,6 +201,10 @@ module pfc_rmrx #(
       .flight_head   (flight_head),
       .flight_next   (flight_next),
       .stored        (stored),
+      .skip_free     (skip_free),
+      .ahead_valid   (ahead_valid),
+      .ahead_behind  (ahead_behind),
+      .ahead_behind_next(ahead_behind_next),
       .stored_beats  (stored_beats),
       .stored_clear  (stored_clear),
       .head_valid    (dec_head_valid),
@@ -335,27 +345,10 @@ module pfc_rmrx #(
       .tail_now        (tail_now)
   );
 
-  // ARRIVAL TAGS
-  // The tags of the buffer's arrival stages, for the frame start that the
-  // decision keeps behind the window
-  localparam int unsigned USER_TAG0 = 7;  // above partial, sof, eof and mrk
-  logic [1:0][TAG_W-1:0] arrive_tag_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_tag_q[0] <= '0;
-      arrive_tag_q[1] <= '0;
-    end else begin
-      arrive_tag_q[0][0] <= s_llr_tuser[USER_TAG0+:TAG_W];
-      arrive_tag_q[0][1] <= s_llr_tuser[USER_TAG0+TAG_W+:TAG_W];
-      arrive_tag_q[1] <= arrive_tag_q[0];
-    end
-  end
-
   pfc_rmrx_bind #(
       .half_t  (half_t),
       .WINDOW  (WINDOW),
-      .INDEX_W (INDEX_W),
+      .SKIP_W  (SKIP_W),
       .STORED_W(STORED_W)
   ) u_bind (
       .clk           (clk),
@@ -364,9 +357,7 @@ module pfc_rmrx #(
       .window_q      (window_q),
       .window_count_q(window_count_q),
       .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag),
       .next_valid    (dec_next_valid),
-      .next_tag      (dec_next.tag),
       .window        (window),
       .skip_count    (skip_count),
       .nodesc_skip   (nodesc_skip),
@@ -398,9 +389,10 @@ module pfc_rmrx #(
       .stored        (stored),
       .stored_beats  (stored_beats),
       .stored_clear  (stored_clear),
-      .beat_accept   (store_write && !drop_beat),
-      .beat_index    (store_index),
-      .beat_tag      (arrive_tag_q[1]),
+      .skip_free     (skip_free),
+      .beyond_valid  (ahead_valid),
+      .beyond_behind (ahead_behind),
+      .beyond_behind_next(ahead_behind_next),
       .compare_ok    (compare_ok),
       .lost_ahead    (lost_ahead),
       .lost_second   (lost_second),

@@ -2,7 +2,7 @@
 module pfc_rmrx_bind #(
     parameter type half_t = logic,
     parameter int unsigned WINDOW = 16,  // halves
-    parameter int unsigned INDEX_W = 6,  // half store index
+    parameter int unsigned SKIP_W = 5,
     parameter int unsigned STORED_W = 5
 ) (
     input logic clk,
@@ -16,9 +16,7 @@ module pfc_rmrx_bind #(
     input  half_t                        window_q      [WINDOW],
     input  logic  [$clog2(WINDOW+1)-1:0] window_count_q,
     input  logic                         head_valid,
-    input  logic  [  pfc_pkg::TAG_W-1:0] head_tag,
     input  logic                         next_valid,
-    input  logic  [  pfc_pkg::TAG_W-1:0] next_tag,
     output half_t                        window        [WINDOW],  // comparisons for this head
 
     // Decision of the cycle
@@ -53,10 +51,11 @@ module pfc_rmrx_bind #(
     input logic [        STORED_W-1:0] stored_beats,
     input logic                        stored_clear,
 
-    // Beat of the older arrival stage
-    input logic beat_accept,  // kept by the overrun decision
-    input logic [INDEX_W-1:0] beat_index,  // of its half 0
-    input logic [1:0][pfc_pkg::TAG_W-1:0] beat_tag,
+    // Stale beats skipped in the RAM and the frame start past the window
+    input logic [SKIP_W-1:0] skip_free,  // freed in the last cycle
+    input logic beyond_valid,
+    input logic beyond_behind,
+    input logic beyond_behind_next,
 
     output logic compare_ok,  // the registered comparisons refer to this head
     output logic lost_ahead,
@@ -78,14 +77,13 @@ module pfc_rmrx_bind #(
   logic ahead_behind;
   logic ahead_match_next;
   logic ahead_behind_next;
-  logic [pfc_pkg::TAG_W-1:0] ahead_tag;
   logic ahead_nodesc;
   logic ahead_nodesc_take;  // on the registered comparison alone
   logic [WIN_W-1:0] through_start;
   logic nodesc_run;  // a drop for want of a descriptor runs from nodesc_from
   logic [WIN_W-1:0] nodesc_from;
   logic nodesc_last;  // the last consumed half is counted
-  logic [WIN_W-1:0] nodesc_beats;
+  logic [WIN_W+1:0] nodesc_beats;
   logic [WIN_W+2:0] nodesc_total;
   logic [WIN_W+1:0] nodesc_owed_q;
   logic srst_q;
@@ -155,20 +153,24 @@ module pfc_rmrx_bind #(
   mask_t desc_mask;  // frame starts that meet the head or a later descriptor
   mask_t ends_mask;  // frame starts that end a run through frames with no descriptor
   mask_t ends_next_mask;  // the same behind a frame that binds now
+  mask_t ends_took_mask;  // and behind one that binds in the cycle after a take
   mask_t behind_mask;
   mask_t first_hot[1:STARTS];  // first frame start from the start on
   mask_t any_hot[1:STARTS];  // the frame start after it
   mask_t end_hot[1:STARTS];  // the first one after it that ends the run
   mask_t next_hot[1:STARTS];  // the same behind a frame that binds now
+  mask_t took_hot[1:STARTS];
   mask_t desc_hot[1:STARTS];  // the first one that meets a descriptor
   logic [WIN_W-1:0] first_index[1:STARTS];
   logic [WIN_W-1:0] any_index[1:STARTS];
   logic [WIN_W-1:0] end_index[1:STARTS];
   logic [WIN_W-1:0] next_index[1:STARTS];
+  logic [WIN_W-1:0] took_index[1:STARTS];
   logic [WIN_W-1:0] run_first[1:STARTS];  // first half after a run that ends there
   logic [WIN_W-1:0] run_any[1:STARTS];
   logic [WIN_W-1:0] run_end[1:STARTS];
   logic [WIN_W-1:0] run_next[1:STARTS];
+  logic [WIN_W-1:0] run_took[1:STARTS];
   half_t first_half[1:STARTS];
   logic end_behind[1:STARTS];
   logic desc_behind[1:STARTS];
@@ -180,6 +182,7 @@ module pfc_rmrx_bind #(
       desc_mask[i] = sof_mask[i] && (window[i].match || window[i].behind);
       ends_mask[i] = sof_mask[i] && !(compare_ok && !window[i].match && !window[i].behind);
       ends_next_mask[i] = sof_mask[i] && (window_q[i].match_next || window_q[i].behind_next);
+      ends_took_mask[i] = sof_mask[i] && window_q[i].behind_next;
       behind_mask[i] = window[i].behind;
     end
     for (int start = 1; start <= STARTS; start++) begin
@@ -189,15 +192,18 @@ module pfc_rmrx_bind #(
       any_hot[start] = lowest(from & ~first_hot[start]);
       end_hot[start] = lowest(from & ~first_hot[start] & ends_mask);
       next_hot[start] = lowest(from & ~first_hot[start] & ends_next_mask);
+      took_hot[start] = lowest(from & ~first_hot[start] & ends_took_mask);
       desc_hot[start] = lowest(desc_mask & ~mask_t'((1 << start) - 1));
       first_index[start] = index_of(first_hot[start], window_count_q);
       any_index[start] = index_of(any_hot[start], window_count_q);
       end_index[start] = index_of(end_hot[start], window_count_q);
       next_index[start] = index_of(next_hot[start], window_count_q);
+      took_index[start] = index_of(took_hot[start], window_count_q);
       run_first[start] = (first_index[start] > WIN_W'(start)) ? first_index[start] : WIN_W'(start);
       run_any[start] = (any_index[start] > WIN_W'(start)) ? any_index[start] : WIN_W'(start);
       run_end[start] = (end_index[start] > WIN_W'(start)) ? end_index[start] : WIN_W'(start);
       run_next[start] = (next_index[start] > WIN_W'(start)) ? next_index[start] : WIN_W'(start);
+      run_took[start] = (took_index[start] > WIN_W'(start)) ? took_index[start] : WIN_W'(start);
       first_half[start] = '0;
       for (int i = 0; i < WINDOW; i++) begin
         if (first_hot[start][i]) begin
@@ -212,78 +218,12 @@ module pfc_rmrx_bind #(
   // FRAME START BEHIND THE WINDOW
   // Once a beat finds the window nearly full, the beats of a packed stream
   // pass the buffer RAM and reach the window two cycles late until the input
-  // pauses. The first frame start accepted behind the window is kept here
-  // with its comparisons, so that lost descriptors are taken on it in the
-  // slots the rule gives. A later one is not kept, and no take looks past the
-  // window again until the buffer RAM drains.
-  function automatic logic behind(input logic [pfc_pkg::TAG_W-1:0] tag, input logic valid,
-                                  input logic [pfc_pkg::TAG_W-1:0] desc_tag);
-    logic [pfc_pkg::TAG_W-1:0] distance;
-    distance = tag - desc_tag;
-    return valid && (distance != '0) && !distance[pfc_pkg::TAG_W-1];
-  endfunction
+  // pauses. pfc_rmrx_fsq finds the first frame start past the window that can
+  // still meet a descriptor, with its comparisons, so that lost descriptors
+  // are taken on it in the slots the rule gives.
+  logic beyond_lost;  // used only when no frame start in the window meets a descriptor
 
-  logic                      beyond_valid_q;
-  logic                      beyond_more_q;  // a later frame start was accepted behind it
-  logic                      beyond_unknown_q;  // frame starts behind the window not kept
-  logic [       INDEX_W-1:0] beyond_index_q;
-  logic [pfc_pkg::TAG_W-1:0] beyond_tag_q;
-  logic [pfc_pkg::TAG_W-1:0] beyond_tag;  // compared for the next cycle
-  logic                      beyond_behind_q;  // the head of the previous cycle was lost
-  logic                      beyond_behind_next_q;
-  logic                      beyond_entered;  // the kept frame start is in the window
-  logic                      beyond_keep;
-  logic                      beyond_clean;
-  logic                      beat_sof;
-  logic                      beat_second;  // its first frame start is in half 1
-  logic [pfc_pkg::TAG_W-1:0] beat_sof_tag;
-  logic [       INDEX_W-1:0] beyond_offset;
-  logic                      beyond_lost;
-
-  assign beat_second = !(flight_valid[0] && flight_sof[0]);
-  assign beat_sof = beat_accept && !(beat_second && !(flight_valid[1] && flight_sof[1]));
-  assign beat_sof_tag = beat_second ? beat_tag[1] : beat_tag[0];
-
-  // The halves of the window have successive indices.
-  assign beyond_offset = beyond_index_q - window_q[0].index;
-  assign beyond_entered = (window_count_q != '0) &&
-      ((INDEX_W + 1)'(beyond_offset) < (INDEX_W + 1)'(window_count_q));
-  assign beyond_keep = stored && beyond_valid_q && !beyond_entered;
-  assign beyond_tag = beyond_keep ? beyond_tag_q : beat_sof_tag;
-  assign beyond_clean = !stored ||
-      (!beyond_unknown_q && !(beyond_valid_q && beyond_entered && beyond_more_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beyond_valid_q <= 1'b0;
-      beyond_more_q <= 1'b0;
-      beyond_unknown_q <= 1'b0;
-      beyond_index_q <= '0;
-      beyond_tag_q <= '0;
-      beyond_behind_q <= 1'b0;
-      beyond_behind_next_q <= 1'b0;
-    end else if (srst) begin
-      beyond_valid_q <= 1'b0;
-      beyond_more_q <= 1'b0;
-      beyond_unknown_q <= 1'b0;
-    end else begin
-      beyond_unknown_q <= !beyond_clean;
-      beyond_behind_q <= behind(beyond_tag, head_valid, head_tag);
-      beyond_behind_next_q <= behind(beyond_tag, next_valid, next_tag);
-      if (beyond_keep) begin
-        beyond_more_q <= beyond_more_q || beat_sof;
-      end else begin
-        beyond_valid_q <= beat_sof && beyond_clean;
-        beyond_more_q  <= 1'b0;
-        beyond_index_q <= beat_index + INDEX_W'(beat_second);
-        beyond_tag_q   <= beat_sof_tag;
-      end
-    end
-  end
-
-  // Used only when no frame start in the window meets a descriptor
-  assign beyond_lost = beyond_valid_q && !beyond_entered &&
-      (took_q ? beyond_behind_next_q : beyond_behind_q);
+  assign beyond_lost = beyond_valid && (took_q ? beyond_behind_next : beyond_behind);
 
   // LOST DESCRIPTORS AHEAD
   // When this cycle takes no descriptor, the next frame start in the window
@@ -294,13 +234,12 @@ module pfc_rmrx_bind #(
 
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
-    half_t ahead;  // its tag and comparisons
+    half_t ahead;  // its comparisons
     // verilator lint_on UNUSEDSIGNAL
     ahead_start = 3'(skip_count) + 3'd1;
     ahead = first_half[ahead_start];
     ahead_valid = (first_hot[ahead_start] != '0);
     ahead_match_next = ahead.match_next;
-    ahead_tag = ahead.tag;
     ahead_behind_next = ahead.behind_next;
     ahead_match = ahead.match;
     ahead_behind = ahead.behind;
@@ -315,15 +254,13 @@ module pfc_rmrx_bind #(
   // are the frames with no descriptor right behind it. A frame start behind
   // a frame that binds now meets the entry behind the head next. That entry
   // is not open yet when it was not shown in the previous cycle. After a take
-  // in the previous cycle its registered comparison is not there, and the
-  // drop alone is judged on its tag of this cycle, which no take sees.
+  // in the previous cycle it was two behind the head and not compared, but
+  // tags follow the queue order, so a frame start that is not behind the
+  // entry now binding has no descriptor.
   always_comb begin
-    logic [pfc_pkg::TAG_W-1:0] distance;
-    distance = ahead_tag - next_tag;
     ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
     if (bind_now && took_q) begin
-      ahead_nodesc = ahead_valid &&
-          (!next_valid || ((distance != '0) && distance[pfc_pkg::TAG_W-1]));
+      ahead_nodesc = ahead_valid && (!next_valid || !ahead_behind_next);
     end else if (bind_now) begin
       ahead_nodesc = ahead_valid && (!next_seen_q || (!ahead_match_next && !ahead_behind_next));
     end else begin
@@ -333,8 +270,9 @@ module pfc_rmrx_bind #(
 
   // A frame that binds now takes the head, so the run behind it ends at the
   // first frame start that meets the entry behind the head, as compared in
-  // the previous cycle. After a take in the previous cycle that entry was
-  // not compared, and the run ends at the second frame start.
+  // the previous cycle. After a take in the previous cycle it ends at the
+  // first frame start behind the entry now binding, or at the second frame
+  // start when no entry follows it.
   always_comb begin
     logic [2:0] start;
     start = step_ends ? step_halves : 3'(skip_count) + 3'd1;
@@ -345,6 +283,9 @@ module pfc_rmrx_bind #(
     end else if (bind_now && !took_q) begin
       drop_end = run_next[start];
       through_open = (next_hot[start] == '0);
+    end else if (bind_now && next_valid) begin
+      drop_end = run_took[start];
+      through_open = (took_hot[start] == '0);
     end else if (bind_now) begin
       drop_end = run_any[start];
       through_open = (any_hot[start] == '0);
@@ -522,10 +463,11 @@ module pfc_rmrx_bind #(
     end
   end
 
+  // Every skipped beat has an LLR of a frame with no descriptor.
   always_comb begin
-    nodesc_beats = '0;
+    nodesc_beats = (WIN_W + 2)'(skip_free);
     for (int i = 0; i < WINDOW; i++) begin
-      nodesc_beats = nodesc_beats + WIN_W'(counts[i]);
+      nodesc_beats = nodesc_beats + (WIN_W + 2)'(counts[i]);
     end
   end
 

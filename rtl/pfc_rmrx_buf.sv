@@ -52,7 +52,15 @@ module pfc_rmrx_buf #(
     output logic [3:0] flight_eof,
     output logic [7:0] flight_head,   // behind and match bits of each half
     output logic [7:0] flight_next,   // the same for the entry behind the head
-    output logic       stored         // the buffer RAM holds a beat or one is being read
+    output logic       stored,        // the buffer RAM holds a beat or one is being read
+
+    // Skipped stale beats freed in the last cycle, for the NO_DESC count
+    output logic [$clog2(CFG.llr_buf_depth+5)-1:0] skip_free,
+
+    // First frame start past the window that can meet a descriptor
+    output logic ahead_valid,
+    output logic ahead_behind,
+    output logic ahead_behind_next
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -67,6 +75,7 @@ module pfc_rmrx_buf #(
   localparam int unsigned COUNT_W = $clog2(RAM_DEPTH + WINDOW + 4) + 1;
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned INDEX_W = $clog2(HALVES);
+  localparam int unsigned SKIP_W = $bits(skip_free);
 
   // The comparisons are registered with the halves, so the decision acts on
   // the head of the previous cycle and the head never reaches a counter.
@@ -137,6 +146,7 @@ module pfc_rmrx_buf #(
   logic read_cut_q;
   logic [RAM_PTR_W-1:0] buf_wr_q;
   logic [RAM_PTR_W-1:0] buf_rd_q;
+  logic [RAM_PTR_W-1:0] read_addr;  // past the skipped words
   logic [RAM_LEVEL_W-1:0] buf_level_q;
   logic buf_write;
   logic ram_write;
@@ -147,6 +157,11 @@ module pfc_rmrx_buf #(
   beat_ctrl_t read_ctrl;
   logic read_pending_q;
   logic bypass;
+  logic ram_empty;  // after the skipped words
+  logic [WIN_W:0] carrier;  // line entry after the last half that went to the window
+  logic skip_sof;
+  logic [RAM_PTR_W-1:0] skip_last;  // last skipped word
+  logic skip_hold;
   half_t window_next[WINDOW];
   logic [WIN_W-1:0] count_base;  // held halves after consume, with the read ones
   half_t append_half[4];
@@ -165,7 +180,7 @@ module pfc_rmrx_buf #(
   logic [COUNT_W-1:0] finished_q;
   logic [COUNT_W-1:0] finished_next;
   logic [COUNT_W-1:0] held_before;  // before this cycle's consume
-  logic [WIN_W-1:0] finished_now;
+  logic [COUNT_W-1:0] finished_now;
   logic decide;
   logic drop;
   logic dead_q;  // a beat was dropped, no frame start since
@@ -173,24 +188,31 @@ module pfc_rmrx_buf #(
   logic accept;
   logic [RAM_PTR_W-1:0] prev_idx_q;  // buffer word of the last accepted beat
   logic prev_unread_q;  // it is still in the buffer
-  logic prev_pending_q;  // it is being read into the window
   logic cut_ram;
   logic cut_read;
   logic cut_line;  // the last accepted beat is in the window or arriving
+  logic prev_skipped;  // or it is skipped now, and the cut goes to the carrier of the skip
   logic full;
   logic frees_oldest;
-  logic [WIN_W-1:0] finished_at[WINDOW+1];
+  logic [COUNT_W-1:0] finished_at[WINDOW+1];
+  logic [SKIP_W-1:0] skipped_at[WINDOW+1];
+  logic [SKIP_W-1:0] skip_words;
+  logic skip_direct;  // no half is left to carry the skipped beats
 
+  // A half that carries skipped beats ends its beat, so they are freed with it.
   always_comb begin
     finished_at[0] = '0;
+    skipped_at[0]  = '0;
     for (int i = 0; i < WINDOW; i++) begin
-      finished_at[i+1] = finished_at[i] + WIN_W'(window_q[i].beat_last);
+      finished_at[i+1] = finished_at[i] + COUNT_W'(window_q[i].beat_last) +
+          COUNT_W'(window_q[i].skipped);
+      skipped_at[i+1] = skipped_at[i] + SKIP_W'(window_q[i].skipped);
     end
   end
 
   assign held_before = accepted_q - finished_q;
   assign finished_now = finished_at[consume];
-  assign finished_next = finished_q + COUNT_W'(finished_now);
+  assign finished_next = finished_q + finished_now + (skip_direct ? COUNT_W'(skip_words) : '0);
 
   // Beats after a dropped one are discarded here up to the next frame start,
   // so that they are never held and never count as OVERRUN.
@@ -210,9 +232,11 @@ module pfc_rmrx_buf #(
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
-  assign cut_read = drop && prev_unread_q && buf_read && (buf_rd_q == prev_idx_q);
-  assign cut_ram = drop && prev_unread_q && !cut_read;
-  assign cut_line = drop && !prev_unread_q;
+  assign cut_read = drop && prev_unread_q && buf_read && (read_addr == prev_idx_q);
+  // Every stored word is skipped only when the last accepted beat is one of them.
+  assign prev_skipped = prev_unread_q && ram_empty;
+  assign cut_ram = drop && prev_unread_q && !prev_skipped && !cut_read;
+  assign cut_line = drop && (!prev_unread_q || prev_skipped);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,13 +244,11 @@ module pfc_rmrx_buf #(
       finished_q <= '0;
       prev_idx_q <= '0;
       prev_unread_q <= 1'b0;
-      prev_pending_q <= 1'b0;
       dead_q <= 1'b1;
     end else if (srst) begin
       accepted_q <= '0;
       finished_q <= '0;
       prev_unread_q <= 1'b0;
-      prev_pending_q <= 1'b0;
       dead_q <= 1'b1;
     end else begin
       finished_q <= finished_next;
@@ -235,14 +257,12 @@ module pfc_rmrx_buf #(
       end else if (accept) begin
         dead_q <= 1'b0;
       end
-      prev_pending_q <= 1'b0;
       if (accept) begin
         accepted_q <= accepted_q + 1'b1;
         prev_idx_q <= buf_wr_q;
         prev_unread_q <= buf_write;
-      end else if (prev_unread_q && buf_read && (buf_rd_q == prev_idx_q)) begin
-        prev_unread_q  <= 1'b0;
-        prev_pending_q <= 1'b1;
+      end else if (prev_skipped || (prev_unread_q && buf_read && (read_addr == prev_idx_q))) begin
+        prev_unread_q <= 1'b0;
       end
     end
   end
@@ -260,7 +280,7 @@ module pfc_rmrx_buf #(
   logic rest_valid_q;  // the younger beat waits for its decision
   logic [COUNT_W-1:0] rest_held_q;
   logic rest_kept_q;  // the older beat was kept
-  logic [WIN_W-1:0] rest_finished_q;
+  logic [COUNT_W-1:0] rest_finished_q;
   logic [WIN_W-1:0] rest_count_q;  // window halves
   logic rest_bound_q;
   logic rest_full;
@@ -291,7 +311,7 @@ module pfc_rmrx_buf #(
     end
   end
 
-  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - COUNT_W'(rest_finished_q)) >=
+  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - rest_finished_q) >=
       COUNT_W'(BUF_DEPTH);
   assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
   assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
@@ -318,15 +338,17 @@ module pfc_rmrx_buf #(
 
   // INPUT BUFFER
   // A read or a bypass is started only when its halves fit even if nothing
-  // is consumed meanwhile, so the window never overflows.
+  // is consumed meanwhile, so the window never overflows. Words that are
+  // skipped in this cycle do not hold back a bypass.
   assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
-  assign buf_read = !srst && (buf_level_q != '0) && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign bypass = accept && (buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW));
+  assign ram_empty = (buf_level_q == RAM_LEVEL_W'(skip_words));
+  assign buf_read = !srst && !ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
+  assign bypass = accept && ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
   assign buf_write = accept && !bypass;
   // The RAM takes every beat that would be stored, before the drop decision,
   // and only the write pointer waits for it. A dropped beat lands in the free
   // word that the next stored beat overwrites.
-  assign ram_write = decide && !((buf_level_q == '0) && (window_need <= (WIN_W + 2)'(WINDOW)));
+  assign ram_write = decide && !(ram_empty && (window_need <= (WIN_W + 2)'(WINDOW)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,12 +366,52 @@ module pfc_rmrx_buf #(
         buf_wr_q <= (buf_wr_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_wr_q + 1'b1;
       end
       if (buf_read) begin
-        buf_rd_q <= (buf_rd_q == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : buf_rd_q + 1'b1;
+        buf_rd_q <= (read_addr == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : read_addr + 1'b1;
+      end else begin
+        buf_rd_q <= read_addr;
       end
-      buf_level_q <= buf_level_q + RAM_LEVEL_W'(buf_write) - RAM_LEVEL_W'(buf_read);
+      buf_level_q <= buf_level_q + RAM_LEVEL_W'(buf_write) - RAM_LEVEL_W'(buf_read) -
+          RAM_LEVEL_W'(skip_words);
       read_pending_q <= buf_read;
     end
   end
+
+  // STALE FRAMES IN THE RAM
+  logic [1:0] arrive_sof_half;
+
+  assign arrive_sof_half = {
+    arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial, arrive_q[1].ctrl.user.sof[0]
+  };
+
+  pfc_rmrx_fsq #(
+      .DEPTH  (RAM_DEPTH),
+      .PTR_W  (RAM_PTR_W),
+      .LEVEL_W(RAM_LEVEL_W)
+  ) u_fsq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .head_valid       (head_valid),
+      .head_tag         (head_tag),
+      .next_valid       (next_valid),
+      .next_tag         (next_tag),
+      .beat_sof         (arrive_sof_half),
+      .beat_tag         ({arrive_q[1].ctrl.user.tag1, arrive_q[1].ctrl.user.tag0}),
+      .write            (ram_write),
+      .write_word       (buf_wr_q),
+      .beat_stored      (buf_write),
+      .bypass           (bypass),
+      .read_word        (buf_rd_q),
+      .level            (buf_level_q),
+      .read             (buf_read),
+      .hold             (skip_hold),
+      .skip_words       (skip_words),
+      .skip_sof         (skip_sof),
+      .read_addr        (read_addr),
+      .ahead_valid      (ahead_valid),
+      .ahead_behind     (ahead_behind),
+      .ahead_behind_next(ahead_behind_next)
+  );
 
   // The cut flag of a stored beat is set after its write, so it stays in
   // flops beside the RAM word.
@@ -365,7 +427,7 @@ module pfc_rmrx_buf #(
         buf_cut_q[prev_idx_q] <= 1'b1;
       end
       if (buf_read) begin
-        read_cut_q <= buf_cut_q[buf_rd_q] || cut_read;
+        read_cut_q <= buf_cut_q[read_addr] || cut_read;
       end
     end
   end
@@ -391,8 +453,8 @@ module pfc_rmrx_buf #(
         buf_sof_second_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial;
       end
       if (buf_read) begin
-        read_sof_first_q  <= buf_sof_first_q[buf_rd_q];
-        read_sof_second_q <= buf_sof_second_q[buf_rd_q];
+        read_sof_first_q  <= buf_sof_first_q[read_addr];
+        read_sof_second_q <= buf_sof_second_q[read_addr];
       end
     end
   end
@@ -450,7 +512,7 @@ module pfc_rmrx_buf #(
       .waddr(buf_wr_q),
       .wdata(write_ctrl),
       .re   (buf_read),
-      .raddr(buf_rd_q),
+      .raddr(read_addr),
       .rdata(buf_rdata)
   );
 
@@ -471,6 +533,7 @@ module pfc_rmrx_buf #(
     half.beat_first = !second;
     half.beat_last = second || ctrl.user.partial;
     half.entered = entered;
+    half.skipped = '0;
     return with_compare(half);
   endfunction
 
@@ -516,19 +579,47 @@ module pfc_rmrx_buf #(
 
   entry_t line[SHIFT_STAGES+1][LINE];
 
+  // SKIPPED BEATS
+  // The beats skipped in the RAM follow the last half that went to the
+  // window, and they are freed and counted when it is consumed. When that
+  // half is gone or consumed now, they are freed at once. The carrier is
+  // marked before the shifter whether or not it is consumed, so that consume
+  // stays off the marking. The carrier also takes over the cut state at the
+  // end of the skipped words, so that the halves after them are live exactly
+  // when they continue a skipped frame.
+  logic [SKIP_W-1:0] skip_free_next;
+
+  assign carrier = (WIN_W + 1)'(window_count_q) + (WIN_W + 1)'(read_count);
+  assign skip_last = (read_addr == '0) ? RAM_PTR_W'(RAM_DEPTH - 1) : read_addr - 1'b1;
+  // With no carrier a drop in this cycle would find no half for its cut, so
+  // the skip waits.
+  assign skip_hold = (carrier == '0) && decide && full;
+  assign skip_direct = (carrier == '0) || ((read_count == '0) && (consume == window_count_q));
+  assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_words : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_free <= '0;
+    end else begin
+      skip_free <= skip_free_next;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < LINE; i++) begin
-      line[0][i] = '{half: append_half[0], last_kept: 1'b0};
+      line[0][i] = '{half: append_half[0], last_kept: (i + 1 == int'(carrier))};
       if (i < WINDOW && i < int'(window_count_q)) begin
         line[0][i].half = window_compare[i];
-        line[0][i].last_kept = !prev_pending_q && (i + 1 == int'(window_count_q));
       end else begin
         for (int k = 0; k < 4; k++) begin
           if (i == int'(window_count_q) + k) begin
             line[0][i].half = append_half[k];
           end
         end
-        line[0][i].last_kept = prev_pending_q && (i + 1 == int'(window_count_q) + int'(read_count));
+      end
+      if (i + 1 == int'(carrier) && skip_words != '0) begin
+        line[0][i].half.skipped = line[0][i].half.skipped + skip_words;
+        line[0][i].half.cut = buf_cut_q[skip_last] || (line[0][i].half.cut && !skip_sof);
       end
     end
     for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
@@ -582,8 +673,7 @@ module pfc_rmrx_buf #(
   else $error("pfc_rmrx_buf: write into a full LLR buffer");
 
   a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !prev_pending_q |->
-      window_count_q > WIN_W'(consume))
+  assert property (@(posedge clk) disable iff (!rst_n) cut_line |-> carrier > (WIN_W + 1)'(consume))
   else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
 
   a_held_bound :
@@ -597,7 +687,7 @@ module pfc_rmrx_buf #(
 
   a_overrun_rule :
   assert property (@(posedge clk) disable iff (!rst_n) decide |->
-      drop == ((held_before - COUNT_W'(finished_now)) >= COUNT_W'(BUF_DEPTH)))
+      drop == ((held_before - finished_now) >= COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
 
   a_one_drop :

@@ -1,5 +1,6 @@
 rtl/pfc_pkg.sv
 rtl/pfc_ram_1r1w.sv
+rtl/pfc_rmrx_fsq.sv
 rtl/pfc_rmrx_buf.sv
 rtl/pfc_rmrx_bind.sv
 rtl/pfc_rmrx_chain.sv
