@@ -311,8 +311,7 @@ module pfc_rmrx_buf #(
     end
   end
 
-  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - rest_finished_q) >=
-      COUNT_W'(BUF_DEPTH);
+  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - rest_finished_q) >= COUNT_W'(BUF_DEPTH);
   assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
   assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
   assign younger_drop = rest_valid_q && rest_full && !rest_frees;

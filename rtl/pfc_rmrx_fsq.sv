@@ -18,20 +18,20 @@ module pfc_rmrx_fsq #(
     input logic [pfc_pkg::TAG_W-1:0] next_tag,
 
     // Beat of the older arrival stage
-    input logic [                1:0]                     beat_sof,     // per half, partial masked
-    input logic [                1:0][pfc_pkg::TAG_W-1:0] beat_tag,
-    input logic                                           write,        // into the RAM word
-    input logic [          PTR_W-1:0]                     write_word,
-    input logic                                           beat_stored,  // kept in the RAM
-    input logic                                           bypass,       // kept, straight to the window
+    input logic [      1:0]                     beat_sof,     // per half, partial masked
+    input logic [      1:0][pfc_pkg::TAG_W-1:0] beat_tag,
+    input logic                                 write,        // into the RAM word
+    input logic [PTR_W-1:0]                     write_word,
+    input logic                                 beat_stored,  // kept in the RAM
+    input logic                                 bypass,       // kept, straight to the window
 
     // Read side
     input  logic [  PTR_W-1:0] read_word,
     input  logic [LEVEL_W-1:0] level,
-    input  logic               read,         // of read_addr
-    input  logic               hold,         // no skip in this cycle
+    input  logic               read,        // of read_addr
+    input  logic               hold,        // no skip in this cycle
     output logic [LEVEL_W-1:0] skip_words,
-    output logic               skip_sof,     // a skipped word holds a frame start
+    output logic               skip_sof,    // a skipped word holds a frame start
     output logic [  PTR_W-1:0] read_addr,
 
     // First frame start past the window that can meet a descriptor, a cycle late
@@ -139,9 +139,9 @@ module pfc_rmrx_fsq #(
   logic [1:0] read_stale;
 
   assign skip_words = (context_stale_q && !srst && !hold) ? lead : '0;
-  assign skip_sof = lead_sof;
-  assign read_addr = advance(read_word, skip_words);
-  assign read_sof = sof_q[read_addr];
+  assign skip_sof   = lead_sof;
+  assign read_addr  = advance(read_word, skip_words);
+  assign read_sof   = sof_q[read_addr];
   assign read_stale = stale_q[read_addr];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,8 +159,8 @@ module pfc_rmrx_fsq #(
   // FIRST FRAME START THAT CAN MEET
   // The word read in this cycle and every later one are still past the
   // window in the next cycle, and so is a beat stored now.
-  logic                      found;
-  logic [TAG_W-1:0]          found_tag;
+  logic             found;
+  logic [TAG_W-1:0] found_tag;
 
   always_comb begin
     found = 1'b0;
