@@ -198,6 +198,8 @@ module pfc_rmrx_buf #(
   logic [SKIP_W-1:0] skipped_at[WINDOW+1];
   logic [SKIP_W-1:0] skip_words;
   logic skip_direct;  // no half is left to carry the skipped beats
+  logic [COUNT_W-1:0] finished_base;
+  logic [COUNT_W-1:0] finished_alt;
 
   // A half that carries skipped beats ends its beat, so they are freed with it.
   always_comb begin
@@ -212,7 +214,11 @@ module pfc_rmrx_buf #(
 
   assign held_before = accepted_q - finished_q;
   assign finished_now = finished_at[consume];
-  assign finished_next = finished_q + finished_now + (skip_direct ? COUNT_W'(skip_words) : '0);
+  // The skipped beats freed at once are added before the consume select.
+  assign finished_base = finished_q + ((carrier == '0) ? COUNT_W'(skip_words) : '0);
+  assign finished_alt = finished_q + COUNT_W'(skip_words);
+  assign finished_next = ((skip_direct && carrier != '0) ? finished_alt : finished_base) +
+      finished_now;
 
   // Beats after a dropped one are discarded here up to the next frame start,
   // so that they are never held and never count as OVERRUN.

@@ -158,37 +158,47 @@ module pfc_rmrx_fsq #(
 
   // FIRST FRAME START THAT CAN MEET
   // The word read in this cycle and every later one are still past the
-  // window in the next cycle, and so is a beat stored now.
-  logic             found;
-  logic [TAG_W-1:0] found_tag;
+  // window in the next cycle, and so is a beat stored now. The stored beat
+  // is compared whether or not it is kept and selected a cycle later,
+  // because the overrun decision settles late in the cycle.
+  logic             ram_found;
+  logic [TAG_W-1:0] ram_tag;
+  logic             beat_found;
+  logic [TAG_W-1:0] beat_found_tag;
+  logic             ram_found_q;
+  logic             ram_behind_q;
+  logic             ram_behind_next_q;
+  logic             beat_found_q;  // and the beat was kept in the RAM
+  logic             beat_behind_q;
+  logic             beat_behind_next_q;
 
-  always_comb begin
-    found = 1'b0;
-    found_tag = '0;
-    if (lead < level) begin
-      found = 1'b1;
-      found_tag = (sof_q[first_word][0] && !stale_q[first_word][0]) ? tag_q[first_word][0] :
-          tag_q[first_word][1];
-    end else if (beat_stored && beat_sof[0] && !beat_stale[0]) begin
-      found = 1'b1;
-      found_tag = beat_tag[0];
-    end else if (beat_stored && beat_sof[1] && !beat_stale[1]) begin
-      found = 1'b1;
-      found_tag = beat_tag[1];
-    end
-  end
+  assign ram_found = (lead < level);
+  assign ram_tag = (sof_q[first_word][0] && !stale_q[first_word][0]) ? tag_q[first_word][0] :
+      tag_q[first_word][1];
+  assign beat_found = (beat_sof[0] && !beat_stale[0]) || (beat_sof[1] && !beat_stale[1]);
+  assign beat_found_tag = (beat_sof[0] && !beat_stale[0]) ? beat_tag[0] : beat_tag[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_valid <= 1'b0;
-      ahead_behind <= 1'b0;
-      ahead_behind_next <= 1'b0;
+      ram_found_q <= 1'b0;
+      ram_behind_q <= 1'b0;
+      ram_behind_next_q <= 1'b0;
+      beat_found_q <= 1'b0;
+      beat_behind_q <= 1'b0;
+      beat_behind_next_q <= 1'b0;
     end else begin
-      ahead_valid <= found && !srst;
-      ahead_behind <= behind(found_tag, head_valid, head_tag);
-      ahead_behind_next <= behind(found_tag, next_valid, next_tag);
+      ram_found_q <= ram_found && !srst;
+      ram_behind_q <= behind(ram_tag, head_valid, head_tag);
+      ram_behind_next_q <= behind(ram_tag, next_valid, next_tag);
+      beat_found_q <= beat_found && beat_stored && !srst;
+      beat_behind_q <= behind(beat_found_tag, head_valid, head_tag);
+      beat_behind_next_q <= behind(beat_found_tag, next_valid, next_tag);
     end
   end
+
+  assign ahead_valid = ram_found_q || beat_found_q;
+  assign ahead_behind = ram_found_q ? ram_behind_q : beat_behind_q;
+  assign ahead_behind_next = ram_found_q ? ram_behind_next_q : beat_behind_next_q;
 
   // ASSERTIONS
   a_skip_level :
