@@ -393,6 +393,15 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 1 min 55 s
      - 0.36 GB
      - as above
+   * - ``pfc_syn_rmrx``
+     - d6bc011 (stale frames skipped in the buffer RAM, frame starts and
+       tags of the RAM words in flops)
+     - 32,726 (3)
+     - 4,180
+     - +60.1
+     - 9 min 28 s
+     - 0.38 GB
+     - as above
    * - ``pfc_syn_rmrx`` at 32 lanes
      - half store, need-v bits registered
      - 35,916 (10)

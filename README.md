@@ -147,7 +147,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +259.8 ps, 35,007 cells and 10 macros on the final RTL (0369167; the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +236.3 ps and 26,520 cells on the final RTL (0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +60.1 ps and 32,726 cells with the stale-frame skip (d6bc011; +236.3 ps and 26,520 cells before it at 0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
@@ -188,21 +188,22 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input is 26,520 cells alone at the layout configuration
+- The LLR input is 32,726 cells alone at the layout configuration
   against an aim of 10,000. It has missed the aim on every attempt
   (30,780 cells before the rebuild, 22,138 after it, and more since the
-  NO_DESC count at a soft reset walks the steps ahead). Tags and their compares still ride in the window, and
-  the window and buffer state of `pfc_rmrx_buf` take most of the cells.
-  The frame-start queue, which would hold the tags outside the window and
-  let a drop run jump over several frames with no descriptor, is not
-  built. The unit meets 333 MHz at both configurations (+236.3 ps and
-  +259.8 ps).
-- A drop run over several frames with stale tags in a row costs the next
-  bound step a slot, which UNDERRUN counts and the wait field carries
-  (tb_pfc_rmrx `stale_bursts_packed`, `stale_bursts_jitter` and
-  `bind_stale_packed`, listed as known issues). The specification drops
-  such frames without a slot. The decoded data stay correct. The
-  frame-start queue above is the fix.
+  NO_DESC count at a soft reset walks the steps ahead and the frame
+  starts of the buffer RAM words are kept in flops). Tags and their
+  compares still ride in the window, and the window and buffer state of
+  `pfc_rmrx_buf` take most of the cells. The unit meets 333 MHz at the
+  layout configuration (+60.1 ps). The 32-lane figure (+259.8 ps) is from
+  before the stale-frame skip and was not run again.
+- Stale frames in the buffer RAM are skipped and a bind in the cycle
+  after a take passes the stale frames behind it, but a lost-descriptor
+  take that only the frame start behind a run of stale frames reveals is
+  made when that frame start reaches the window. On some seeds the next
+  frame then binds one slot late, which UNDERRUN counts and the wait field
+  carries (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`,
+  listed as known issues). The decoded data stay correct.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
