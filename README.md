@@ -137,7 +137,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 95 of 98 pass on the four CI builds on the final RTL (0369167), and 3 stale-frame scenarios fail as listed known issues (`small_dec_stale_burst`, `small_dec_half_frames`, `lanes1_dec_half_frames`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with its three stale-frame scenarios and those seeds listed as known issues | `make test` |
+| Top-level tests | all pass | 95 of 98 pass on the four CI builds on 0369167, with 3 stale-frame scenarios listed as known issues; with the stale-frame skip (d6bc011) the decoder scenarios give 71 passed and 2 listed (`small_dec_half_frames`, `lanes1_dec_half_frames`), and `small_dec_stale_burst` passes; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with `stale_bursts_packed`, `stale_bursts_jitter` and those seeds listed as known issues | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 107 rows: 95 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 675 of 675 (100%) and branches 999 of 1,002 (99.7%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the three missed branches are in `pfc_rmrx_bind` (1) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
