@@ -77,6 +77,7 @@ module pfc_rmrx #(
   localparam int unsigned STORED_W = $clog2(
       CFG.llr_buf_depth + 6
   );  // beats in the RAM and the read
+  localparam int unsigned SKIP_W = $clog2(CFG.llr_buf_depth + 5);  // beats skipped in the RAM
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
   localparam int unsigned WAIT_W = pfc_pkg::WAIT_W;
@@ -100,6 +101,7 @@ module pfc_rmrx #(
     logic               behind;       // the head of the previous cycle was lost
     logic               match_next;   // the same for the entry behind that head
     logic               behind_next;
+    logic [SKIP_W-1:0]  skipped;      // stale beats skipped in the RAM after this half
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -154,6 +156,10 @@ module pfc_rmrx #(
   logic [7:0] flight_head;
   logic [7:0] flight_next;
   logic stored;
+  logic [SKIP_W-1:0] skip_free;
+  logic ahead_valid;
+  logic ahead_behind;
+  logic ahead_behind_next;
   logic [STORED_W-1:0] stored_beats;
   logic stored_clear;
   logic store_write;
@@ -170,37 +176,41 @@ module pfc_rmrx #(
       .TIME_W(TIME_W),
       .HALVES(HALVES)
   ) u_buf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .srst          (srst),
-      .cycle         (cycle_q),
-      .s_llr_tdata   (s_llr_tdata),
-      .s_llr_tuser   (s_llr_tuser),
-      .s_llr_tvalid  (s_llr_tvalid),
-      .window_q      (window_q),
-      .window_count_q(window_count_q),
-      .consume       (consume),
-      .bound_open    (bound_open),
-      .present_need_v(bound_need_v[0]),
-      .drop_beat     (drop_beat),
-      .store_write   (store_write),
-      .store_partial (store_partial),
-      .store_index   (store_index),
-      .store_llr     (store_llr),
-      .store_mrk     (store_mrk),
-      .store_arrival (store_arrival),
-      .flight_valid  (flight_valid),
-      .flight_sof    (flight_sof),
-      .flight_eof    (flight_eof),
-      .flight_head   (flight_head),
-      .flight_next   (flight_next),
-      .stored        (stored),
-      .stored_beats  (stored_beats),
-      .stored_clear  (stored_clear),
-      .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag),
-      .next_valid    (dec_next_valid),
-      .next_tag      (dec_next.tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .srst             (srst),
+      .cycle            (cycle_q),
+      .s_llr_tdata      (s_llr_tdata),
+      .s_llr_tuser      (s_llr_tuser),
+      .s_llr_tvalid     (s_llr_tvalid),
+      .window_q         (window_q),
+      .window_count_q   (window_count_q),
+      .consume          (consume),
+      .bound_open       (bound_open),
+      .present_need_v   (bound_need_v[0]),
+      .drop_beat        (drop_beat),
+      .store_write      (store_write),
+      .store_partial    (store_partial),
+      .store_index      (store_index),
+      .store_llr        (store_llr),
+      .store_mrk        (store_mrk),
+      .store_arrival    (store_arrival),
+      .flight_valid     (flight_valid),
+      .flight_sof       (flight_sof),
+      .flight_eof       (flight_eof),
+      .flight_head      (flight_head),
+      .flight_next      (flight_next),
+      .stored           (stored),
+      .skip_free        (skip_free),
+      .ahead_valid      (ahead_valid),
+      .ahead_behind     (ahead_behind),
+      .ahead_behind_next(ahead_behind_next),
+      .stored_beats     (stored_beats),
+      .stored_clear     (stored_clear),
+      .head_valid       (dec_head_valid),
+      .head_tag         (dec_head.tag),
+      .next_valid       (dec_next_valid),
+      .next_tag         (dec_next.tag)
   );
 
   // STEP DECISION
@@ -335,80 +345,62 @@ module pfc_rmrx #(
       .tail_now        (tail_now)
   );
 
-  // ARRIVAL TAGS
-  // The tags of the buffer's arrival stages, for the frame start that the
-  // decision keeps behind the window
-  localparam int unsigned USER_TAG0 = 7;  // above partial, sof, eof and mrk
-  logic [1:0][TAG_W-1:0] arrive_tag_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_tag_q[0] <= '0;
-      arrive_tag_q[1] <= '0;
-    end else begin
-      arrive_tag_q[0][0] <= s_llr_tuser[USER_TAG0+:TAG_W];
-      arrive_tag_q[0][1] <= s_llr_tuser[USER_TAG0+TAG_W+:TAG_W];
-      arrive_tag_q[1] <= arrive_tag_q[0];
-    end
-  end
-
   pfc_rmrx_bind #(
       .half_t  (half_t),
       .WINDOW  (WINDOW),
-      .INDEX_W (INDEX_W),
+      .SKIP_W  (SKIP_W),
       .STORED_W(STORED_W)
   ) u_bind (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .srst          (srst),
-      .window_q      (window_q),
-      .window_count_q(window_count_q),
-      .head_valid    (dec_head_valid),
-      .head_tag      (dec_head.tag),
-      .next_valid    (dec_next_valid),
-      .next_tag      (dec_next.tag),
-      .window        (window),
-      .skip_count    (skip_count),
-      .nodesc_skip   (nodesc_skip),
-      .state_nodesc  (state_nodesc),
-      .bind_now      (bind_now),
-      .lost          (lost),
-      .take          (take),
-      .go_nodesc     (go_nodesc),
-      .drop_g0       (drop_g0),
-      .drop_take     (drop_take),
-      .plain_drop    (plain_drop),
-      .step_ends     (step_ends),
-      .bound_ends    (bound_ends),
-      .step_halves   (step_halves),
-      .consume       (consume),
-      .nodesc_open   (nodesc_open),
-      .bound_open    (bound_open),
-      .bound_need_v  (bound_need_v),
-      .bound_left    (bound_left),
-      .make_step     (make_step),
-      .desc_need_v   (desc_need_v),
-      .head_fresh    (dec_head_fresh),
-      .next_fresh    (dec_next_fresh),
-      .flight_valid  (flight_valid),
-      .flight_sof    (flight_sof),
-      .flight_eof    (flight_eof),
-      .flight_head   (flight_head),
-      .flight_next   (flight_next),
-      .stored        (stored),
-      .stored_beats  (stored_beats),
-      .stored_clear  (stored_clear),
-      .beat_accept   (store_write && !drop_beat),
-      .beat_index    (store_index),
-      .beat_tag      (arrive_tag_q[1]),
-      .compare_ok    (compare_ok),
-      .lost_ahead    (lost_ahead),
-      .lost_second   (lost_second),
-      .drop_end      (drop_end),
-      .through       (through),
-      .through_open  (through_open),
-      .nodesc_cut    (nodesc_cut),
-      .nodesc_pulse  (nodesc_pulse)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .srst              (srst),
+      .window_q          (window_q),
+      .window_count_q    (window_count_q),
+      .head_valid        (dec_head_valid),
+      .next_valid        (dec_next_valid),
+      .window            (window),
+      .skip_count        (skip_count),
+      .nodesc_skip       (nodesc_skip),
+      .state_nodesc      (state_nodesc),
+      .bind_now          (bind_now),
+      .lost              (lost),
+      .take              (take),
+      .go_nodesc         (go_nodesc),
+      .drop_g0           (drop_g0),
+      .drop_take         (drop_take),
+      .plain_drop        (plain_drop),
+      .step_ends         (step_ends),
+      .bound_ends        (bound_ends),
+      .step_halves       (step_halves),
+      .consume           (consume),
+      .nodesc_open       (nodesc_open),
+      .bound_open        (bound_open),
+      .bound_need_v      (bound_need_v),
+      .bound_left        (bound_left),
+      .make_step         (make_step),
+      .desc_need_v       (desc_need_v),
+      .head_fresh        (dec_head_fresh),
+      .next_fresh        (dec_next_fresh),
+      .flight_valid      (flight_valid),
+      .flight_sof        (flight_sof),
+      .flight_eof        (flight_eof),
+      .flight_head       (flight_head),
+      .flight_next       (flight_next),
+      .stored            (stored),
+      .stored_beats      (stored_beats),
+      .stored_clear      (stored_clear),
+      .skip_free         (skip_free),
+      .beyond_valid      (ahead_valid),
+      .beyond_behind     (ahead_behind),
+      .beyond_behind_next(ahead_behind_next),
+      .compare_ok        (compare_ok),
+      .lost_ahead        (lost_ahead),
+      .lost_second       (lost_second),
+      .drop_end          (drop_end),
+      .through           (through),
+      .through_open      (through_open),
+      .nodesc_cut        (nodesc_cut),
+      .nodesc_pulse      (nodesc_pulse)
   );
 
   // HALF STORE

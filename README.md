@@ -137,7 +137,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 95 of 98 pass on the four CI builds on the final RTL (0369167), and 3 stale-frame scenarios fail as listed known issues (`small_dec_stale_burst`, `small_dec_half_frames`, `lanes1_dec_half_frames`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with its three stale-frame scenarios and those seeds listed as known issues | `make test` |
+| Top-level tests | all pass | 95 of 98 pass on the four CI builds on 0369167, with 3 stale-frame scenarios listed as known issues; with the stale-frame skip (d6bc011) the decoder scenarios give 71 passed and 2 listed (`small_dec_half_frames`, `lanes1_dec_half_frames`), and `small_dec_stale_burst` passes; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with `stale_bursts_packed`, `stale_bursts_jitter` and those seeds listed as known issues | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 107 rows: 95 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 675 of 675 (100%) and branches 999 of 1,002 (99.7%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the three missed branches are in `pfc_rmrx_bind` (1) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
@@ -147,7 +147,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +259.8 ps, 35,007 cells and 10 macros on the final RTL (0369167; the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +236.3 ps and 26,520 cells on the final RTL (0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +60.1 ps and 32,726 cells with the stale-frame skip (d6bc011; +236.3 ps and 26,520 cells before it at 0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
@@ -188,21 +188,22 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input is 26,520 cells alone at the layout configuration
+- The LLR input is 32,726 cells alone at the layout configuration
   against an aim of 10,000. It has missed the aim on every attempt
   (30,780 cells before the rebuild, 22,138 after it, and more since the
-  NO_DESC count at a soft reset walks the steps ahead). Tags and their compares still ride in the window, and
-  the window and buffer state of `pfc_rmrx_buf` take most of the cells.
-  The frame-start queue, which would hold the tags outside the window and
-  let a drop run jump over several frames with no descriptor, is not
-  built. The unit meets 333 MHz at both configurations (+236.3 ps and
-  +259.8 ps).
-- A drop run over several frames with stale tags in a row costs the next
-  bound step a slot, which UNDERRUN counts and the wait field carries
-  (tb_pfc_rmrx `stale_bursts_packed`, `stale_bursts_jitter` and
-  `bind_stale_packed`, listed as known issues). The specification drops
-  such frames without a slot. The decoded data stay correct. The
-  frame-start queue above is the fix.
+  NO_DESC count at a soft reset walks the steps ahead and the frame
+  starts of the buffer RAM words are kept in flops). Tags and their
+  compares still ride in the window, and the window and buffer state of
+  `pfc_rmrx_buf` take most of the cells. The unit meets 333 MHz at the
+  layout configuration (+60.1 ps). The 32-lane figure (+259.8 ps) is from
+  before the stale-frame skip and was not run again.
+- Stale frames in the buffer RAM are skipped and a bind in the cycle
+  after a take passes the stale frames behind it, but a lost-descriptor
+  take that only the frame start behind a run of stale frames reveals is
+  made when that frame start reaches the window. On some seeds the next
+  frame then binds one slot late, which UNDERRUN counts and the wait field
+  carries (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`,
+  listed as known issues). The decoded data stay correct.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
