@@ -149,9 +149,9 @@ pfc_rmrx to pfc_dec_core and pfc_time
     bits of three steps are kept for the bound frame and for each descriptor
   - a frame start with the tag of the head binds and adds its own steps,
     with the need-v bits of that descriptor, and its first step starts a
-    run when the descriptor is fresh or the frame ahead ended short in the
-    walk (a chain break that the decision found before the reset, such as a
-    lost descriptor, is not seen)
+    run when the descriptor is fresh or the chain broke ahead of it, either
+    in the walk or before the reset (a short frame or a lost descriptor),
+    which pfc_rmrx_step flags as this cycle's decision leaves it
   - a frame start that may meet any other descriptor stops the walk
   - the stored beats count up to the first frame start or cut among them,
     which also stops the walk

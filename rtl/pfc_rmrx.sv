@@ -214,6 +214,7 @@ module pfc_rmrx #(
   logic nodesc_open;
   logic [2:0] bound_left;
   logic [5:0] desc_need_v;
+  logic chain_break;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;
@@ -286,6 +287,7 @@ module pfc_rmrx #(
       .bound_need_v   (bound_need_v),
       .bound_left     (bound_left),
       .desc_need_v    (desc_need_v),
+      .chain_break    (chain_break),
       .go_nodesc      (go_nodesc),
       .drop_g0        (drop_g0),
       .drop_take      (drop_take),
@@ -388,6 +390,7 @@ module pfc_rmrx #(
       .bound_left    (bound_left),
       .make_step     (make_step),
       .desc_need_v   (desc_need_v),
+      .chain_break   (chain_break),
       .head_fresh    (dec_head_fresh),
       .next_fresh    (dec_next_fresh),
       .flight_valid  (flight_valid),

@@ -42,6 +42,7 @@ module pfc_rmrx_bind #(
     input logic [                 2:0] bound_left,    // it expects one, two or three more steps
     input logic                        make_step,
     input logic [                 5:0] desc_need_v,   // head and next entry of the last cycle
+    input logic                        chain_break,   // the next bound frame starts a run
     input logic                        head_fresh,
     input logic                        next_fresh,
     input logic [                 3:0] flight_valid,  // halves in the arrival stages
@@ -423,6 +424,7 @@ module pfc_rmrx_bind #(
   logic              count_stored_clear_q;
   logic [       1:0] count_left_q;  // the bound frame ends with its next step or the one after
   logic              count_head_fresh_q;
+  logic              count_break_q;
   logic              count_next_fresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,6 +449,7 @@ module pfc_rmrx_bind #(
       count_stored_clear_q <= 1'b0;
       count_left_q <= '0;
       count_head_fresh_q <= 1'b0;
+      count_break_q <= 1'b0;
       count_next_fresh_q <= 1'b0;
     end else begin
       count_held_q <= window_count_q;
@@ -477,6 +480,7 @@ module pfc_rmrx_bind #(
         count_left_q <= bound_left[1:0];
       end
       count_head_fresh_q <= head_fresh;
+      count_break_q <= chain_break;
       count_next_fresh_q <= next_fresh;
     end
   end
@@ -676,6 +680,7 @@ module pfc_rmrx_bind #(
     walk_first.need_v = bound_need_v;
     walk_first.ends = count_left_q;
     walk_first.known = 3'b111;
+    walk_first.run_start = count_break_q;
   end
 
   // One chunk of the walk

@@ -54,6 +54,7 @@ module pfc_rmrx_step #(
     output logic [2:0] bound_need_v,  // of its next three steps, valid in the next cycle
     output logic [2:0] bound_left,  // it expects one, two or three more steps
     output logic [5:0] desc_need_v,  // first three steps of the last head and next entry
+    output logic chain_break,  // the next step of a frame bound after this cycle starts a run
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -633,6 +634,19 @@ module pfc_rmrx_step #(
 
     end
   end
+
+  // RUN START AFTER THIS CYCLE
+  // Read by the NO_DESC count at a soft reset only. It follows broken_q,
+  // lost_break_q and frame_fresh_q as this cycle's decision leaves them.
+  logic broken_next;
+  logic lost_break_next;
+  logic bound_fresh_next;
+
+  assign broken_next = (make_step && step_short) || make_close ||
+      (broken_q && !make_step && !(bind_now && dec_head_fresh));
+  assign lost_break_next = !bind_now && (lost_any || lost_break_q);
+  assign bound_fresh_next = bound_open && !make_step && (bind_now ? dec_head_fresh : frame_fresh_q);
+  assign chain_break = broken_next || lost_break_next || bound_fresh_next;
 
   // STEPS LEFT
   // Read by the NO_DESC count at a soft reset only, so the sum stays off the
