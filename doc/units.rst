@@ -147,6 +147,9 @@ pfc_rmrx to pfc_dec_core and pfc_time
   - a third step always falls in the reset, but a cut or eof in its u half
     ends the frame before it when that step needs its v half, so the need-v
     bits of three steps are kept for the bound frame and for each descriptor
+  - a frame bound in the walk whose cut or eof comes in the u half of its
+    first step takes a slot of its own, as if that half completed a step
+    but with no allowance, and the beats behind it wait for that slot
   - a frame start with the tag of the head binds and adds its own steps,
     with the need-v bits of that descriptor, and its first step starts a
     run when the descriptor is fresh or the chain broke ahead of it, either

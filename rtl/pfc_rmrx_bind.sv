@@ -606,6 +606,7 @@ module pfc_rmrx_bind #(
     logic u_walked;  // the u half of a step that needs its v
     logic run_start;  // the next step starts a run
     logic head_taken;  // by a frame bound in the walk
+    logic empty;  // the frame bound in the walk has no step yet
   } walk_t;
 
   logic [WIN_W-1:0] rest_count;
@@ -689,6 +690,7 @@ module pfc_rmrx_bind #(
     rest_half_t half;
     logic [2:0] slot;
     logic count;
+    logic stub;  // u half of the first step of a frame bound in the walk
 
     walk = walk_q;
     walk_chunk_beats = '0;
@@ -696,6 +698,7 @@ module pfc_rmrx_bind #(
       half  = walk_halves_q[j];
       slot  = '0;
       count = 1'b0;
+      stub  = 1'b0;
 
       // Stored beats
       if (half.stored) begin
@@ -724,6 +727,7 @@ module pfc_rmrx_bind #(
             walk.ends = 2'b00;
             walk.known = 3'b111;
             walk.run_start = walk_bind_fresh_q || walk.run_start;
+            walk.empty = 1'b1;
           end else begin
             walk.kind = REST_HELD;
           end
@@ -732,15 +736,17 @@ module pfc_rmrx_bind #(
         // Step of the bound frame
         // A fourth step would fall in the reset, whatever its halves. The
         // third one also does, but a cut or eof in its u half can end the
-        // frame before it.
+        // frame before it. A frame that ends before its first step is
+        // complete takes a slot as a step would, with no allowance.
         if (walk.kind == REST_BOUND && !walk.known[0]) begin
           walk.kind = REST_HELD;
         end
         if (walk.kind == REST_BOUND) begin
-          if (walk.u_walked || !walk.need_v[0]) begin
+          stub = walk.empty && walk.need_v[0] && !walk.u_walked;
+          if (walk.u_walked || !walk.need_v[0] || (stub && (half.cut || half.eof))) begin
             slot = walk.last_slot + 3'd1;
-            if (3'(half.arrival) + 3'(walk.run_start && !half.first) > slot) begin
-              slot = 3'(half.arrival) + 3'(walk.run_start && !half.first);
+            if (3'(half.arrival) + 3'(walk.run_start && !stub && !half.first) > slot) begin
+              slot = 3'(half.arrival) + 3'(walk.run_start && !stub && !half.first);
             end
             if (slot > SLOT_DUE) begin
               walk.kind = REST_HELD;
@@ -753,6 +759,7 @@ module pfc_rmrx_bind #(
             walk.known = {1'b0, walk.known[2:1]};
             walk.run_start = 1'b0;
             walk.u_walked = 1'b0;
+            walk.empty = 1'b0;
           end else begin
             walk.u_walked = 1'b1;
           end
