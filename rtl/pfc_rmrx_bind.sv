@@ -40,6 +40,7 @@ module pfc_rmrx_bind #(
     input logic [                 2:0] bound_left,    // it expects one, two or three more steps
     input logic                        make_step,
     input logic [                 5:0] desc_need_v,   // head and next entry of the last cycle
+    input logic                        chain_break,   // the next bound frame starts a run
     input logic                        head_fresh,
     input logic                        next_fresh,
     input logic [                 3:0] flight_valid,  // halves in the arrival stages
@@ -364,6 +365,7 @@ module pfc_rmrx_bind #(
   logic              count_stored_clear_q;
   logic [       1:0] count_left_q;  // the bound frame ends with its next step or the one after
   logic              count_head_fresh_q;
+  logic              count_break_q;
   logic              count_next_fresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,6 +390,7 @@ module pfc_rmrx_bind #(
       count_stored_clear_q <= 1'b0;
       count_left_q <= '0;
       count_head_fresh_q <= 1'b0;
+      count_break_q <= 1'b0;
       count_next_fresh_q <= 1'b0;
     end else begin
       count_held_q <= window_count_q;
@@ -418,6 +421,7 @@ module pfc_rmrx_bind #(
         count_left_q <= bound_left[1:0];
       end
       count_head_fresh_q <= head_fresh;
+      count_break_q <= chain_break;
       count_next_fresh_q <= next_fresh;
     end
   end
@@ -544,6 +548,7 @@ module pfc_rmrx_bind #(
     logic u_walked;  // the u half of a step that needs its v
     logic run_start;  // the next step starts a run
     logic head_taken;  // by a frame bound in the walk
+    logic empty;  // the frame bound in the walk has no step yet
   } walk_t;
 
   logic [WIN_W-1:0] rest_count;
@@ -618,6 +623,7 @@ module pfc_rmrx_bind #(
     walk_first.need_v = bound_need_v;
     walk_first.ends = count_left_q;
     walk_first.known = 3'b111;
+    walk_first.run_start = count_break_q;
   end
 
   // One chunk of the walk
@@ -626,6 +632,7 @@ module pfc_rmrx_bind #(
     rest_half_t half;
     logic [2:0] slot;
     logic count;
+    logic stub;  // u half of the first step of a frame bound in the walk
 
     walk = walk_q;
     walk_chunk_beats = '0;
@@ -633,6 +640,7 @@ module pfc_rmrx_bind #(
       half  = walk_halves_q[j];
       slot  = '0;
       count = 1'b0;
+      stub  = 1'b0;
 
       // Stored beats
       if (half.stored) begin
@@ -661,6 +669,7 @@ module pfc_rmrx_bind #(
             walk.ends = 2'b00;
             walk.known = 3'b111;
             walk.run_start = walk_bind_fresh_q || walk.run_start;
+            walk.empty = 1'b1;
           end else begin
             walk.kind = REST_HELD;
           end
@@ -669,15 +678,17 @@ module pfc_rmrx_bind #(
         // Step of the bound frame
         // A fourth step would fall in the reset, whatever its halves. The
         // third one also does, but a cut or eof in its u half can end the
-        // frame before it.
+        // frame before it. A frame that ends before its first step is
+        // complete takes a slot as a step would, with no allowance.
         if (walk.kind == REST_BOUND && !walk.known[0]) begin
           walk.kind = REST_HELD;
         end
         if (walk.kind == REST_BOUND) begin
-          if (walk.u_walked || !walk.need_v[0]) begin
+          stub = walk.empty && walk.need_v[0] && !walk.u_walked;
+          if (walk.u_walked || !walk.need_v[0] || (stub && (half.cut || half.eof))) begin
             slot = walk.last_slot + 3'd1;
-            if (3'(half.arrival) + 3'(walk.run_start && !half.first) > slot) begin
-              slot = 3'(half.arrival) + 3'(walk.run_start && !half.first);
+            if (3'(half.arrival) + 3'(walk.run_start && !stub && !half.first) > slot) begin
+              slot = 3'(half.arrival) + 3'(walk.run_start && !stub && !half.first);
             end
             if (slot > SLOT_DUE) begin
               walk.kind = REST_HELD;
@@ -690,6 +701,7 @@ module pfc_rmrx_bind #(
             walk.known = {1'b0, walk.known[2:1]};
             walk.run_start = 1'b0;
             walk.u_walked = 1'b0;
+            walk.empty = 1'b0;
           end else begin
             walk.u_walked = 1'b1;
           end
