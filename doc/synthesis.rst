@@ -288,6 +288,15 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 5.8 GB
      - ``make synth``
    * - ``pfc_top``
+     - main at 19869a3 (NO_DESC walk over five cycles, OVERRUN at a soft
+       reset)
+     - 2,183,590 (2,680)
+     - 740,570
+     - +329.5
+     - 1 h 04 min 40 s
+     - 5.7 GB
+     - ``make synth``
+   * - ``pfc_top``
      - main at 9695550 (shorter LLR-input loop, hold-free RAM readers,
        table copies and descriptor entries in tiles, smaller noise
        generator)
@@ -402,6 +411,15 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - 9 min 28 s
      - 0.38 GB
      - as above
+   * - ``pfc_syn_rmrx``
+     - main at 41bde95 (the same with the NO_DESC walk changes: a soft
+       reset during the walk, three need-v bits, chain breaks and cuts)
+     - 32,974 (3)
+     - 4,220
+     - +64.4
+     - 6 min 32 s
+     - 0.38 GB
+     - as above
    * - ``pfc_syn_rmrx`` at 32 lanes
      - half store, need-v bits registered
      - 35,916 (10)
@@ -449,6 +467,22 @@ timing report and other jobs, and took 5 to 8 min longer than the others.
      - +259.8
      - 1 min 42 s
      - 0.38 GB
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - 123fcac (stale-frame skip and the first NO_DESC walk changes)
+     - 41,561 (10)
+     -
+     - +51.5
+     - 2 min 1 s
+     -
+     - as above
+   * - ``pfc_syn_rmrx`` at 32 lanes
+     - main at 41bde95
+     - 41,623 (10)
+     - 6,220
+     - -5.9
+     - 6 min 9 s
+     - 0.40 GB
      - as above
    * - ``pfc_top_layout``
      - main at 6cf154b (RAM wrappers with the ``READ_HOLD`` parameter,
@@ -924,7 +958,8 @@ Layout results
 
 Cells are standard cells after synthesis, with macros apart. They are
 from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
-except for ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
+except for ``pfc_rmrx``, whose count and routed figures are from its run
+on 19869a3, ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
 9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
 on 21329f7, and ``pfc_enc``, ``pfc_dout`` and
 ``pfc_regs``, whose counts and routed figures are from their runs on
@@ -943,7 +978,7 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 ``pfc_dec_core``  45,908  120     failed
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
-``pfc_rmrx``      28,567  1       not run
+``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
 ``pfc_sched``     20,324  2       +1,381.9  +125.0   +1,909.3  +65.0    0    3,396    33%    85 min    7.9 GB
 ``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
@@ -1004,8 +1039,12 @@ resumed from CTS, and the run time counts each step once. CTS added 2,434
 hold buffers, and the router needed four iterations after its first pass
 (7,469 violations after the first pass, 0 after the last).
 
-``pfc_rmrx`` has not been placed and routed since its rebuild, because it
-was being reworked. Every block is within the
+``pfc_rmrx`` was routed in full on 19869a3 in one pass, on a machine
+that also ran a full synthesis and six simulation jobs. The router needed
+four iterations after its first pass (8,065 violations after the first
+pass, 0 after the last). The later RTL of the unit (the stale-frame skip
+and the NO_DESC walk changes) is about 6,000 cells larger after synthesis
+and was not placed. Every block is within the
 55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
 against 161,246 for the whole layout build, whose hierarchy is kept
 differently.
@@ -1084,7 +1123,7 @@ Known issues
 Not run
 -------
 
-- Placement and routing of ``pfc_rmrx`` since its rebuild, and a routed
-  run of ``pfc_dec_core`` (see Layout results).
+- Placement and routing of the final ``pfc_rmrx`` (the routed run is of
+  19869a3), and a routed run of ``pfc_dec_core`` (see Layout results).
 - ``syn/paths.sh`` on the netlist of e9ab2ef.
 - ``syn/paths.sh`` on the layout netlist of the final RTL.

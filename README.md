@@ -137,21 +137,21 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 95 of 98 pass on the four CI builds on 0369167, with 3 stale-frame scenarios listed as known issues; with the stale-frame skip (d6bc011) the decoder scenarios give 71 passed and 2 listed (`small_dec_half_frames`, `lanes1_dec_half_frames`), and `small_dec_stale_burst` passes; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 except seeds 22, 38 and 56, with `stale_bursts_packed`, `stale_bursts_jitter` and those seeds listed as known issues | `make test` |
+| Top-level tests | all pass | 102 of 106 pass on the four CI builds on the final RTL (41bde95), and 4 fail as listed known issues (`small_dec_half_frames`, `lanes1_dec_half_frames`, `small_dec_nodesc_second`, `lanes1_dec_nodesc_second`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64, with its scenarios `stale_bursts_packed` and `stale_bursts_jitter` listed as known issues (they fail on seeds 9, 18, 31, 35 and 37, and 10). Seeds 65 to 160 of `tb_pfc_rmrx` were run once on 19869a3 with the present bench, where 65 and 125 failed; both pass on the final RTL, and the others were not run again | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 107 rows: 95 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 675 of 675 (100%) and branches 999 of 1,002 (99.7%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the three missed branches are in `pfc_rmrx_bind` (1) and `pfc_rmrx_step` (2) | `make test coverage-report` |
-| Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 19 s for one whole `bash .ci/run` on a clean clone of 35885ff with an empty HOME and 8 cores, with a testbench build and its simulations on two cores of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167) with the draws of the generator at ee83c7f, in 12 min 34 s with `JOBS=2` on a loaded shared machine; the latency checker checked 527 frame starts against their place, 848 against the continuous frame before and 1,314 against the records before them, and left 41 of 2,730 unchecked (29 behind a frame with steps but no decoded beat); no frame start could bind or not by the slot of its comparison, 10 beats had no known slot and were timed by the trace checker only; no wait saturated. Seeds 201 to 700 give 499 passes and one listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (0369167), in 4 min 59 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +259.8 ps, 35,007 cells and 10 macros on the final RTL (0369167; the first attempt on the rebuilt unit gave -172.8 ps) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +60.1 ps and 32,726 cells with the stale-frame skip (d6bc011; +236.3 ps and 26,520 cells before it at 0369167), so the cell aim is missed (from -101.0 ps and 30,780 cells before the rebuild) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +319.7 ps after synthesis at e2455ac, not rerun on the final RTL, whose LLR input changed since, 2,184,653 standard cells and 2,680 macros, `pfc_rmrx` 30,361 cells; 1 h 47 min and 5.8 GB on a shared machine. At 9695550, before the LLR-input rebuild, +159.9 ps, with every endpoint within 600 ps of the clock starting in the LLR input | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=600` |
+| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | -5.9 ps, 41,623 cells and 10 macros on the final RTL (41bde95), so the target is missed by 5.9 ps, on a path from the `dec_head_valid` input (600 ps input delay) through the decision into the finished-beat count of `pfc_rmrx_buf`; +259.8 ps at 0369167 before the stale-frame skip and the later NO_DESC walk changes, +51.5 ps at 123fcac between them | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +64.4 ps and 32,974 cells on the final RTL (41bde95), so the cell aim is missed (`pfc_rmrx_buf` 24,546, `pfc_rmrx_bind` 4,784, `pfc_rmrx_step` 2,057); 26,520 cells at 0369167 before the stale-frame skip, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +329.5 ps after synthesis at 19869a3, 2,183,590 standard cells and 2,680 macros, `pfc_rmrx` 34,643 cells; worst path from the descriptor-queue head valid of `pfc_sched` to an event counter of `pfc_regs`; synthesis 1 h 05 min and 5.7 GB, the timing report 7 min and 9.4 GB, on a shared machine. Not rerun on the final RTL, whose LLR input changed since (the unit alone is above) | `make synth` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7); `pfc_dec_core` failed twice in placement legalization (see known issues); `pfc_rmrx` was not run since its rebuild | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); `pfc_dec_core` failed twice in placement legalization (see known issues); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (0369167); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
@@ -188,22 +188,31 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input is 32,726 cells alone at the layout configuration
-  against an aim of 10,000. It has missed the aim on every attempt
-  (30,780 cells before the rebuild, 22,138 after it, and more since the
-  NO_DESC count at a soft reset walks the steps ahead and the frame
-  starts of the buffer RAM words are kept in flops). Tags and their
-  compares still ride in the window, and the window and buffer state of
-  `pfc_rmrx_buf` take most of the cells. The unit meets 333 MHz at the
-  layout configuration (+60.1 ps). The 32-lane figure (+259.8 ps) is from
-  before the stale-frame skip and was not run again.
+- The LLR input is 32,974 cells alone at the layout configuration
+  against an aim of 10,000, after three attempts (30,780 cells before the
+  rebuild, 22,138 after it, then more for the NO_DESC walk at a soft reset
+  and for the frame starts and tags of the buffer RAM words, which the
+  stale-frame skip keeps in flops). Tags and their compares still ride in
+  the window, and the window and buffer state of `pfc_rmrx_buf` take most
+  of the cells. The unit meets 333 MHz at the layout configuration
+  (+64.4 ps) and misses it by 5.9 ps at 32 lanes, where it met it at
+  0369167 (+259.8 ps) and at 123fcac (+51.5 ps). The failing path starts
+  at the `dec_head_valid` input, which the unit's own synthesis charges
+  with the SDC's 600 ps input delay, while in the full build that signal
+  comes from a register of `pfc_sched`. The slack of these paths moves by
+  up to about 200 ps between small changes of the RTL.
 - Stale frames in the buffer RAM are skipped and a bind in the cycle
   after a take passes the stale frames behind it, but a lost-descriptor
   take that only the frame start behind a run of stale frames reveals is
   made when that frame start reaches the window. On some seeds the next
   frame then binds one slot late, which UNDERRUN counts and the wait field
-  carries (tb_pfc_rmrx `stale_bursts_packed` and `stale_bursts_jitter`,
-  listed as known issues). The decoded data stay correct.
+  carries (tb_pfc_rmrx `stale_bursts_packed` on seeds 9, 18, 31, 35 and 37
+  and `stale_bursts_jitter` on seed 10, top `small_dec_half_frames`,
+  `lanes1_dec_half_frames` and `regress_281`, listed as known issues). The
+  specification drops such frames without a slot. The decoded data stay
+  correct. The frame-start queue of the plan, which would let a drop run
+  jump to the first frame start that can still meet a descriptor, is not
+  built.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
@@ -213,46 +222,45 @@ These are open today. Each stays listed until it is fixed.
   the 22 minutes measured on 8 cores.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
-  `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_enc`,
-  `pfc_dout` and `pfc_regs` are routed clean at both corners. `pfc_dec_core` failed
-  twice: detailed placement left 8 resizer buffers without a site in
-  pockets between macro halos, and with a wider placement window the clock
-  tree's own legalization left 5 clock buffers without a site.
-  `syn/pnr/cts.tcl` now widens that legalization's window too, but no run
-  has used it. `pfc_rmrx` has not been run since its rebuild. A path
-  that runs through two blocks is timed only in the whole layout build
-  after synthesis.
+  Nine of them are routed clean at both corners. `pfc_dec_core` failed
+  twice, so we list it as a miss: detailed placement left 8 resizer
+  buffers without a site in pockets between macro halos, and with a wider
+  placement window the clock tree's own legalization left 5 clock buffers
+  without a site. `syn/pnr/cts.tcl` now widens that legalization's window
+  too, but no run has used it. `pfc_rmrx` was routed at 19869a3, before
+  the stale-frame skip and the later NO_DESC walk changes, which add about
+  6,000 cells after synthesis, and the final LLR input has not been placed.
+  A path that runs through two blocks is timed only in the whole layout
+  build after synthesis.
 - At a decoder soft reset, NO_DESC counts a beat still in flight that was
   dropped for want of a descriptor when every step ahead of it has a slot
-  before the reset, as the model does. The count stops at the first frame
-  start or cut among the beats in the buffer RAM, at a frame start that
-  may meet a descriptor other than by binding the head, and at the half
-  that would start a third step ahead. It therefore misses a frame with no
-  descriptor whose frame start waits in the buffer RAM behind another one,
-  and the beats behind a frame cut short in the u half of that third step.
-  The first step of a frame that binds in this count is taken as a run
-  start only when its descriptor is fresh, so after a lost or short frame
-  its slot can come out one cycle early. No scenario covers these cases.
-  The count also misses a frame start whose comparisons mark descriptors
-  lost before they find none, when the reset starts up to two cycles after
-  the earliest slot of the last of those comparisons. The specification
-  gives those slots a lower bound only, so it does not decide this case,
-  and `small_dec_nodesc_lost` keeps its resets clear of it.
-- tb_pfc_rmrx seeds 22, 38 and 56 fail in `soft_reset`, where NO_DESC
-  ends one to three beats above the testbench model. The walk over five
-  cycles finds the same beats as the one-cycle walk it replaced, which
-  missed 333 MHz by 1.7 ns, but it counts them six cycles after the reset
-  starts. The bench counts every NO_DESC pulse from 2 to 6 cycles after the
-  reset as the next stream's, so these beats show as extra. The bench must
-  wait for the walk, or the model must place those pulses. The seeds are
-  listed as known issues. Every NO_DESC soft-reset scenario at the top
-  level passes, because the host reads the counter later.
-- The NO_DESC count at a decoder soft reset is walked over five cycles
-  from a copy taken in the first cycle of the reset, and its beats are
-  counted six cycles after the reset starts. A second soft reset that
-  starts before the walk ends would lose the first one's beats. It needs
-  two register writes within those cycles, and assertion `a_walk_alone`
-  flags it. No test drives it.
+  before the reset, as the model does. The walk that finds these beats
+  stops at the first frame start among the beats in the buffer RAM, so it
+  misses a second frame with no descriptor whose frame start waits there
+  behind the first one (`small_dec_nodesc_second` and
+  `lanes1_dec_nodesc_second`, listed as known issues, one or two beats
+  short). It also does not count beats that the stale-frame skip passed
+  while the half that carries them is still in the window. It misses a
+  frame start whose comparisons mark descriptors lost before they find
+  none, when the reset starts up to two cycles after the earliest slot of
+  the last of those comparisons. The specification gives those slots a
+  lower bound only, so it does not decide this case, and
+  `small_dec_nodesc_lost` keeps its resets clear of it. A frame that binds
+  in the walk and ends at the next frame start with no cut or eof before
+  its first step takes no slot there, and no scenario covers it.
+- The random regression found two cases where the specification does not
+  decide between the model and the RTL, and the generator no longer draws
+  them. A descriptor pushed one slot before a frame start can be taken as
+  lost at that frame start (RTL) or at the next one (model), because "is
+  open for the comparisons of slot e + 4" and "compares in the slot before
+  the one in which it acts" disagree by one slot (the generator of 19869a3
+  on seeds 309, 337, 411, 418, 488 and 533). An encoder soft reset written
+  in the cycle after the last coded beat of a frame aborts its record in
+  the RTL and keeps it in the model, and the specification states this
+  case for the decoder only (seed 540 of the same generator).
+- The gate-level scenario bench does not parse the `WB` host command
+  (back-to-back register writes), so `make gate-scenario` cannot run
+  `small_dec_nodesc_twice` or its lanes-1 version.
 - At a decoder soft reset, the younger of the two beats in the arrival
   stages is decided for OVERRUN as if the next cycle consumed the next step
   of the bound frame. When no frame is bound then, the beat counts as
