@@ -138,21 +138,21 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 102 of 106 pass on the four CI builds on the final RTL (41bde95), and 4 fail as listed known issues (`small_dec_half_frames`, `lanes1_dec_half_frames`, `small_dec_nodesc_second`, `lanes1_dec_nodesc_second`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64, with its scenarios `stale_bursts_packed` and `stale_bursts_jitter` listed as known issues (they fail on seeds 9, 18, 31, 35 and 37, and 10). Seeds 65 to 160 of `tb_pfc_rmrx` were run once on 19869a3 with the present bench, where 65 and 125 failed; both pass on the final RTL, and the others were not run again | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 107 rows: 95 killed, 10 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 109 rows: 96 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 19 s for one whole `bash .ci/run` on a clean clone of 35885ff with an empty HOME and 8 cores, with a testbench build and its simulations on two cores of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass on the final RTL (0369167) with the draws of the generator at ee83c7f, in 12 min 34 s with `JOBS=2` on a loaded shared machine; the latency checker checked 527 frame starts against their place, 848 against the continuous frame before and 1,314 against the records before them, and left 41 of 2,730 unchecked (29 behind a frame with steps but no decoded beat); no frame start could bind or not by the slot of its comparison, 10 beats had no known slot and were timed by the trace checker only; no wait saturated. Seeds 201 to 700 give 499 passes and one listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (0369167), in 4 min 59 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building; the latency checker left none of 651 frame starts unchecked | `make sweep JOBS=3 BUILD_PARALLEL=2` |
+| Random regression | all pass | 200 of 200 seeds pass on the final RTL (41bde95) with the present generator, in 5 min 26 s with `JOBS=3` on a shared machine. Seeds 201 to 700 were run once on the RTL of 19869a3 with the generator at ee83c7f: 499 pass and one fails as a listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | -5.9 ps, 41,623 cells and 10 macros on the final RTL (41bde95), so the target is missed by 5.9 ps, on a path from the `dec_head_valid` input (600 ps input delay) through the decision into the finished-beat count of `pfc_rmrx_buf`; +259.8 ps at 0369167 before the stale-frame skip and the later NO_DESC walk changes, +51.5 ps at 123fcac between them | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +64.4 ps and 32,974 cells on the final RTL (41bde95), so the cell aim is missed (`pfc_rmrx_buf` 24,546, `pfc_rmrx_bind` 4,784, `pfc_rmrx_step` 2,057); 26,520 cells at 0369167 before the stale-frame skip, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +329.5 ps after synthesis at 19869a3, 2,183,590 standard cells and 2,680 macros, `pfc_rmrx` 34,643 cells; worst path from the descriptor-queue head valid of `pfc_sched` to an event counter of `pfc_regs`; synthesis 1 h 05 min and 5.7 GB, the timing report 7 min and 9.4 GB, on a shared machine. Not rerun on the final RTL, whose LLR input changed since (the unit alone is above) | `make synth` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +905.3 ps after synthesis on the final RTL (0369167), 139,309 standard cells and 146 macros, `pfc_rmrx` 25,292 of them | `make synth-layout` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +372.6 ps after synthesis on the final RTL (41bde95), 145,337 standard cells and 146 macros, `pfc_rmrx_buf` 24,112 and `pfc_rmrx_bind` 4,821 of them; the worst path runs from the window count of `pfc_rmrx_buf` to its finished-beat count (+905.3 ps and 139,309 cells at 0369167) | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 45,908 and `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); `pfc_dec_core` failed twice in placement legalization (see known issues); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (0369167); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (41bde95); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model) | `make gate-scenario` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
@@ -316,7 +316,7 @@ These are open today. Each stays listed until it is fixed.
 - The one mutant row of `rtl/pfc_pkg.sv` (M119, in `dec_latency`) runs
   `tb_pfc_regs`, because with a wrong latency no top-level build
   elaborates.
-- Thirteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
+- Fifteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
   and each builds that bench again. Mutant builds are compiled at `-O0`.
   The first row of each bench builds it before the other rows of that bench
   start, so they take the objects of the unchanged files from the compiler
