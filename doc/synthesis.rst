@@ -645,7 +645,38 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-The default build at e2455ac, the last run of ``make synth``, meets 333 MHz at WC after
+The default build at 19869a3, the last run of ``make synth``, meets
+333 MHz at WC after synthesis with +329.5 ps. It has 2,183,590 standard
+cells and 2,680 macros, and the LLR input is 34,643 of them. Synthesis took
+1 h 04 min 40 s with a 5.7 GB peak. The timing report peaks at 9.4 GB, and
+its first run was killed for memory beside a place-and-route run, so it
+was run again alone from the same netlist. ``syn/paths.sh`` with
+``SLACK_MAX=1500`` finds 1,203 endpoints within 1,500 ps of the clock. The
+worst path into each unit is:
+
+======================================  =========  =====================
+End unit                                Endpoints  Worst slack (ps)
+======================================  =========  =====================
+``pfc_regs``                            51         +329.5
+``pfc_sched`` completion queue          198        +379.7
+``pfc_rmrx_buf``                        589        +631.3
+``pfc_rmrx_step``                       5          +717.4
+``pfc_rmrx_bind``                       17         +729.1
+``pfc_sched`` descriptor queue          169        +748.1
+``pfc_rmrx_issue``                      1          +891.5
+``pfc_rmrx_chain``                      14         +990.3
+``pfc_tbl`` host copy                   66         +994.6
+``pfc_time``                            12         +1,167.7
+``pfc_bist`` noise generator            81         +1,455.9
+======================================  =========  =====================
+
+The paths into the LLR input, the queues of ``pfc_sched`` and the worst
+ones into ``pfc_regs`` start in the descriptor queue of ``pfc_sched``.
+Units not in the table (the decoder core, the encoder, ``pfc_dout`` and
+the rest of ``pfc_bist``) have no endpoint within 1,500 ps. The LLR input changed after 19869a3 (the stale-frame skip and
+the NO_DESC walk changes), and the full build was not synthesized again.
+
+The default build at e2455ac meets 333 MHz at WC after
 synthesis with +319.7 ps and no failing endpoint. It has 2,184,653
 standard cells and 2,680 macros, and the LLR input is 30,361 of them
 (84,361 before its rebuild). The worst path still runs from the window
