@@ -389,7 +389,9 @@ yet, and their tests run against the window design that remains.
        its oldest beat (window entry 0 or 1), so the capacity is
        unchanged and the drop reaches no input of the window shift.
      - tb_pfc_rmrx (``capacity_paced``, ``capacity_packed``), which fail
-       unless a beat is kept at the capacity edge
+       unless a beat is kept at the capacity edge, and ``capacity_limit``,
+       where a frame behind one lost descriptor fewer than the buffer depth
+       keeps every beat and one more drops exactly one
    * - DR-27
      - Need-v registered only for the bound frame's next two steps and the
        head's first step. Whether the first step of a two-step rate-2/3
@@ -399,7 +401,9 @@ yet, and their tests run against the window design that remains.
      - Need-v is registered for the first three steps of the head and of
        the entry behind it, a bind loads the bound frame's pair from them,
        and assertions check every copy against the table.
-     - tb_pfc_rmrx (``two_steps_packed_*``, ``two_steps_paced_*``), and the
+     - tb_pfc_rmrx (``two_steps_packed_*``, ``two_steps_paced_*``, and
+       ``two_step_slots_packed_*`` and ``two_step_slots_paced_*`` with
+       every rate bound in both code slots), and the
        cone check of ``make elab`` that no bit of the code parameters
        (period and puncture patterns) reaches the consume count, the next
        window or the takes
