@@ -137,11 +137,11 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 102 of 106 pass on the four CI builds on the final RTL (41bde95), and 4 fail as listed known issues (`small_dec_half_frames`, `lanes1_dec_half_frames`, `small_dec_nodesc_second`, `lanes1_dec_nodesc_second`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64, with its scenarios `stale_bursts_packed` and `stale_bursts_jitter` listed as known issues (they fail on seeds 9, 18, 31, 35 and 37, and 10). Seeds 65 to 160 of `tb_pfc_rmrx` were run once on 19869a3 with the present bench, where 65 and 125 failed; both pass on the final RTL, and the others were not run again | `make test` |
+| Top-level tests | all pass | 102 of 106 pass on the four CI builds on the final RTL (41bde95), and 4 fail as listed known issues (`small_dec_half_frames`, `lanes1_dec_half_frames`, `small_dec_nodesc_second`, `lanes1_dec_nodesc_second`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64, with its scenarios `stale_bursts_packed` and `stale_bursts_jitter` listed as known issues (they fail on seeds 9, 18, 31, 35, 37 and 41, and 10 and 59). Seeds 65 to 160 of `tb_pfc_rmrx` pass on the final RTL with the same two scenarios excused (96 of 96, run once outside CI by a loop over the seeds of the unit bench's build) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 109 rows: 96 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 22 min 19 s for one whole `bash .ci/run` on a clean clone of 35885ff with an empty HOME and 8 cores, with a testbench build and its simulations on two cores of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
+| CI run time | about half an hour | 22 min 14 s for one whole `bash .ci/run` on a clean clone of 1174457 with an empty HOME and 8 cores, with a tb_pfc_rmrx seed loop on one core of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (41bde95) with the present generator, in 5 min 26 s with `JOBS=3` on a shared machine. Seeds 201 to 700 were run once on the RTL of 19869a3 with the generator at ee83c7f: 499 pass and one fails as a listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
@@ -206,8 +206,8 @@ These are open today. Each stays listed until it is fixed.
   take that only the frame start behind a run of stale frames reveals is
   made when that frame start reaches the window. On some seeds the next
   frame then binds one slot late, which UNDERRUN counts and the wait field
-  carries (tb_pfc_rmrx `stale_bursts_packed` on seeds 9, 18, 31, 35 and 37
-  and `stale_bursts_jitter` on seed 10, top `small_dec_half_frames`,
+  carries (tb_pfc_rmrx `stale_bursts_packed` on seeds 9, 18, 31, 35, 37
+  and 41 and `stale_bursts_jitter` on seeds 10 and 59, top `small_dec_half_frames`,
   `lanes1_dec_half_frames` and `regress_281`, listed as known issues). The
   specification drops such frames without a slot. The decoded data stay
   correct. The frame-start queue of the plan, which would let a drop run
