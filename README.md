@@ -141,7 +141,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 109 rows: 96 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 22 min 14 s for one whole `bash .ci/run` on a clean clone of 1174457 with an empty HOME and 8 cores, with a tb_pfc_rmrx seed loop on one core of the same machine; later commits change only documents and the reasons given in the known-issue list | `bash .ci/run` |
+| CI run time | about half an hour | 19 min 28 s for one whole `bash .ci/run` on a clean clone of a485022 with an empty HOME and 8 cores, with no other job on the machine (22 min 14 s on 1174457 beside a one-core seed loop); later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (41bde95) with the present generator, in 5 min 26 s with `JOBS=3` on a shared machine. Seeds 201 to 700 were run once on the RTL of 19869a3 with the generator at ee83c7f: 499 pass and one fails as a listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
@@ -219,7 +219,7 @@ These are open today. Each stays listed until it is fixed.
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
 - Below 8 cores the CI targets run one after another and take longer than
-  the 22 minutes measured on 8 cores.
+  the 19 to 22 minutes measured on 8 cores.
 - Place and route is incomplete. `make pnr` runs the ten blocks of the
   layout build one at a time, each at most 45,908 cells after synthesis.
   Nine of them are routed clean at both corners. `pfc_dec_core` failed
