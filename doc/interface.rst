@@ -348,6 +348,10 @@ IRQ_STATUS when any of these holds:
   other slot
 - the length is zero
 - the path is in soft reset
+- the path is the decoder and the tag is not 1 to 32767 ahead, modulo
+  2^16, of the tag of the previous accepted decoder descriptor (a push with
+  no accepted decoder descriptor since the last ``rst_n`` or decoder soft
+  reset takes any tag)
 
 A frame is fresh when it is the first accepted on its path since reset or
 when the previous accepted frame was terminated. A chain is a fresh frame
@@ -506,11 +510,21 @@ first dropped step reaches the output FIFO write, because the event leaves
 the output unit from a register. It counts even when a soft reset starts
 in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
-whose step a soft reset flushes before that cycle is not counted. Every LLR
-beat that the input has dropped for want of a descriptor or for a full
-buffer counts, also when a decoder soft reset starts right after the drop.
-Beats that the LLR buffer still holds when a decoder soft reset starts are
-flushed and count nowhere.
+whose step a soft reset flushes before that cycle is not counted.
+
+NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
+discards it. The slot rule places the discard of a dropped beat in the cycle
+in which the beat is taken, when it is dropped on arrival, and otherwise in
+the first cycle in which "Step slots" no longer has the buffer hold it. The
+input can reach a discard up to W cycles after the cycle that the rule
+gives, and never before it. The window W is 24 cycles at every build.
+
+A decoder soft reset flushes every beat that the input holds or has in
+flight, and a flushed beat counts nowhere. When DEC_SRST first reads 1 in
+cycle r, a beat whose discard the rule places in cycles r - W to r - 1
+therefore counts once or not at all, and every beat whose discard it places
+before r - W counts exactly once. Binding, slots, waits and UNDERRUN do not
+depend on W.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -530,8 +544,9 @@ table write or commit to a locked slot            SLVERR, no effect, counted
                                                   and flagged SLOT_LOCKED
 descriptor push and slot write                    cannot meet: both are AXI
                                                   writes and are serialized
-decoder descriptor push and an LLR frame start    the descriptor is compared
-                                                  from slot e + 4 on, with e
+decoder descriptor push and an LLR frame start    the descriptor takes part
+                                                  in the comparisons of slot
+                                                  e + 4 and later, with e
                                                   the edge of its push
 ================================================  ===========================
 
@@ -565,7 +580,9 @@ the oldest open decoder descriptor, Y:
   are dropped up to the next frame start and NO_DESC counts them.
 
 A descriptor whose push takes effect at edge e is open for the comparisons
-of slot e + 4 and later. A comparison in an earlier slot does not see it.
+of slot e + 4 and later. The comparison of slot j is the one that runs in
+slot j and whose result takes effect in slot j + 1 ("Step slots" pins these
+slots). A comparison of an earlier slot does not see the descriptor.
 
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
@@ -647,18 +664,25 @@ discarded, never held and never counted as OVERRUN. Any other beat that
 arrives while the buffer holds llr_buf_depth beats is dropped and counted as
 OVERRUN.
 
-The head interface shows the oldest open descriptor and the one behind it,
-and the input compares both with a frame start in the slot before the one
-in which it acts on the result. This adds four rules to the slot rule:
+The head interface shows the oldest open descriptor and the one behind it.
+Frame starts are compared with them in the order in which they are taken,
+and every comparison has a slot of its own, whatever the buffer holds ahead
+of the frame start. Let frame start F be taken in cycle c, and let t be the
+slot of the last take (a bind or a lost completion) before it, with no t
+after a reset. F's first comparison runs in slot max(c, t + 1). A
+comparison in slot i that finds the head lost completes that descriptor in
+slot i + 1, and F's next comparison runs in slot i + 1 against the next
+descriptor. The comparison that finds a match or no descriptor is F's last,
+and its result takes effect in the next slot. This adds four rules to the
+slot rule:
 
-- A frame is bound in the slot of its first step. Its lost-descriptor
-  comparisons run in order, one per slot, starting no earlier than slot c,
-  with c the cycle in which the beat holding its frame start is taken. The
-  bind comes after the last of them, so a lost descriptor can hold the
-  frame's first step back by one slot, and the wait field carries it.
+- A frame is bound in the slot of its first step, which comes after its
+  last comparison. Lost descriptors can therefore hold the frame's first
+  step back, and the wait field carries it.
 - At most one descriptor is taken (bound or completed as lost) in a slot,
   and takes can follow each other in consecutive slots. A frame start that
-  has no descriptor takes none and is dropped without waiting for a slot.
+  has no descriptor takes none, and its beats are dropped without waiting
+  for a slot of their own.
 - A frame with no complete step takes a slot of its own, as if it were a
   step completed by the beat that ends it, in slot max(c, s(k-1) + 1) with
   c the cycle of that beat, or later when a lost-descriptor comparison
@@ -737,8 +761,11 @@ beat is flushed one cycle later than a full one, because the packer must
 first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
 the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat
 holding its frame's last bit is taken (one cycle later for the second of two
-frames ending in one beat). A frame whose record has not completed when an
-encoder soft reset starts is aborted, even if its last beat was taken. A
+frames ending in one beat). An encoder soft reset keeps a record that
+completes in the cycle in which ENC_SRST first reads 1 or earlier, and
+aborts every other reserved record, even if its last beat was taken. When a
+beat taken at edge b ends two frames and ENC_SRST first reads 1 in cycle
+b + 1, the first frame completes and the second is aborted. A
 decoder record completes in the cycle after the output FIFO write of its
 frame's last step. A decoder soft reset aborts every record whose last step
 has not been written when DEC_SRST first reads 1, because no FIFO write
