@@ -43,6 +43,11 @@ def find_codes(m_max):
     raise SystemExit(f"no code tables for m_max {m_max}")
 
 
+def tag_follows(previous, tag):
+    """A decoder tag is taken 1 to 32767 ahead of the previous accepted one, or any tag after a reset."""
+    return previous is None or 1 <= (tag - previous) & 0xFFFF <= 0x7FFF
+
+
 # SCENARIO TEXT
 class Scenario:
     def __init__(self, name, cfg, seed, loopback=0, path="enc"):
@@ -64,6 +69,7 @@ class Scenario:
         self.last_term = [1, 1]
         self.last_slot = [0, 0]
         self.outstanding = [[], []]
+        self.dec_tag = None  # last accepted decoder tag since a reset of the path
         self.tag = 1
         self.generated = False
 
@@ -77,6 +83,8 @@ class Scenario:
         self.host.append(f"# {text}")
 
     def w(self, addr, data, resp=0):
+        if addr == pm.CTRL and data & 2:
+            self.dec_tag = None
         self.host.append(f"W {addr:x} {data:x} {resp:x}")
 
     def r(self, addr, data, mask=0xFFFFFFFF, resp=0):
@@ -99,6 +107,7 @@ class Scenario:
         self.slot_valid = [0, 0]
         self.last_term = [1, 1]
         self.outstanding = [[], []]
+        self.dec_tag = None
 
     def mark(self, word):
         self.host.append(f"E {word:x}")
@@ -119,23 +128,30 @@ class Scenario:
         self.slot_valid[slot] = 1
 
     # descriptors
-    def push(self, path, length, slot, rate, term, tag=None, expect=None):
+    def push(self, path, length, slot, rate, term, tag=None, expect=None, at=None):
+        """Push a descriptor and expect the response that the rules give. With `at`, the push takes effect at
+        that edge, and the length is written ahead of the wait."""
         if tag is None:
             tag = self.tag
             self.tag = (self.tag + 1) & 0xFFFF
         refused = (length == 0 or not self.slot_valid[slot] or
                    (not self.last_term[path] and self.last_slot[path] != slot) or
-                   len(self.outstanding[path]) >= self.cfg.cmpl_depth)
+                   len(self.outstanding[path]) >= self.cfg.cmpl_depth or
+                   (path and not tag_follows(self.dec_tag, tag)))
         resp = pm.SLVERR if refused else pm.OKAY
         if expect is not None:
             resp = expect
         base = pm.DEC_DESC_LEN if path else pm.ENC_DESC_LEN
         self.w(base, length)
+        if at is not None:
+            self.until(at - HOST_WRITE)
         self.w(base + 4, slot | rate << 1 | term << 3 | tag << 16, resp)
         if resp == pm.OKAY:
             self.last_term[path] = term
             self.last_slot[path] = slot
             self.outstanding[path].append(tag)
+            if path:
+                self.dec_tag = tag
         return tag
 
     def pop_record(self, path):
@@ -730,12 +746,12 @@ def dec_llr_extremes(cfg, seed, name):
 
 
 def dec_binding(cfg, seed, name):
-    """Lost, unknown, short and long frames, inside chains and between them."""
+    """Lost, unknown, short and long frames, inside chains and between them, with tags that wrap."""
     sc = Scenario(name, cfg, seed, path="dec")
     setup(sc)
     m = sc.slot_code[0].m
     stream = LlrStream(sc)
-    base = 0x500
+    base = 0xFF00
     stream.add({"length": 3 * m, "slot": 0, "rate": 0, "term": 1, "tag": base})
     stream.add({"length": m + 9, "slot": 0, "rate": 1, "term": 1, "fate": "lost"})
     stream.add({"length": 2 * m, "slot": 1, "rate": 1, "term": 1})
@@ -1845,10 +1861,11 @@ def repeat_frame(sc, tag, burst):
 
 
 def stale_repeat_groups(sc):
-    """Groups of two bound frames A and B of one slot, with B's tag three behind A's, so that a frame with B's
-    tag sent while A's descriptor is at the head finds no descriptor. Frames with B's tag come before A, and
-    frames with the tags of A and B follow B while B is decoded, the first of them packed right behind B.
-    Frames with the tags of earlier groups go between A and B.
+    """Groups of two bound frames A and B of one slot, with B's tag three ahead of A's, as the tag order of
+    decoder pushes requires. Frames with the tag one behind A's, which no descriptor carries, come before A
+    while A's descriptor is at the head and find no descriptor, and frames with the tags of A and B follow B
+    while B is decoded, the first of them packed right behind B. Frames with the tags of earlier groups go
+    between A and B.
 
     In every other group A is terminated and B is a continuous one-half frame in half 0 of its beat, so that
     B starts a chain and the first repeat after it starts in half 1 of the same beat. The next group's A
@@ -1859,9 +1876,9 @@ def stale_repeat_groups(sc):
     for index in range(8):
         slot = index // 2 % 2
         code = sc.slot_code[slot]
-        b_tag = sc.tag
-        a_tag = (b_tag + 3) & 0xFFFF
-        sc.tag = (b_tag + 8) & 0xFFFF
+        a_tag = sc.tag
+        b_tag = (a_tag + 3) & 0xFFFF
+        sc.tag = (a_tag + 8) & 0xFFFF
         one_half = one_step_rates(code, 1)
         even = index % 2 == 0 and one_half
         a = {"length": rng.randint(3, 24), "slot": slot, "rate": rng.randrange(4),
@@ -1871,7 +1888,7 @@ def stale_repeat_groups(sc):
         else:
             b = {"length": rng.randint(2, 6), "slot": slot, "rate": rng.randrange(4), "term": 1}
         b.update(tag=b_tag, burst=True)
-        group = [repeat_frame(sc, b_tag, False) for _ in range(rng.randint(1, 2))]
+        group = [repeat_frame(sc, (a_tag - 1) & 0xFFFF, False) for _ in range(rng.randint(1, 2))]
         group.append(a)
         if earlier and rng.random() < 0.6:
             group.append(repeat_frame(sc, rng.choice(earlier), False))
@@ -1917,19 +1934,22 @@ def dec_stale_repeat(cfg, seed, name):
 
     # Repeats before the bound frame's start, and after it while its steps are still in the decoder
     starts = dict(zip(map(id, stream.frames), frame_starts(beats)))
+    order = {id(frame): index for index, frame in enumerate(stream.frames)}
     before = after = close = 0
     for frame in stale:
+        ahead = next((other for other in sent if other["tag"] == (frame["tag"] + 1) & 0xFFFF), None)
+        before += int(ahead is not None and order[id(frame)] < order[id(ahead)])
         own = next((other for other in sent if other["tag"] == frame["tag"]), None)
         if own is None:
             continue
         first = starts[id(own)]
         decoded = bound[own["tag"]].steps[-1].slot + cfg.dec_latency + pm.D_RX
-        before += int(starts[id(frame)] < first)
         after += int(first <= starts[id(frame)] <= decoded)
         close += int(first <= starts[id(frame)] <= first + 1)
     assert before >= 8 and after >= 8 and close >= 4, (before, after, close)
     reach(sc, f"{len(sent)} frames bound, {len(stale)} stale frames dropped in {len(dec.nodesc)} beats, "
-              f"{before} repeat a bound tag before its frame start and {after} after it while the frame is decoded, "
+              f"{before} carry the tag one behind a bound frame ahead of its frame start, {after} repeat a bound tag "
+              f"after its frame start while the frame is decoded, "
               f"{close} of them in the beat of the frame's first step or the next one")
     finish(sc)
 
