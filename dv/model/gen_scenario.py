@@ -2509,6 +2509,224 @@ def dec_overrun_reset(cfg, seed, name):
     return sc
 
 
+# DESCRIPTOR PUSHED AROUND A HELD FRAME START
+def held_start_frames(sc, state, length, rate):
+    """A continuous burst A whose last steps are held past the frame start of F, which finds only the lost
+    descriptor Y at the head, and a later frame G. Y ends A's chain. F and G are sent with no descriptor pushed
+    up front."""
+    a_tag = fresh_tag(state)
+    frames = [{"length": length, "slot": 0, "rate": rate, "term": 0, "tag": a_tag, "burst": True},
+              {"length": 3, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "fate": "lost"},
+              {"length": 3, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "fate": "nodesc",
+               "burst": True},
+              {"length": 4, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "fate": "nodesc",
+               "pause": 150}]
+    return frames
+
+
+def held_slots(dec):
+    """Cycle c of the beat with F's frame start, and the slots of A's steps from c on."""
+    start = dropped(dec)
+    return start, [step.slot for step in dec.frames[0].steps if step.slot >= start]
+
+
+def dec_push_edge(cfg, seed, name, held=8, edges=range(-4, 11)):
+    """A descriptor pushed at every edge around a frame start that waits behind held steps.
+
+    Frame A is a burst whose last `held` steps have slots c + 1 to c + `held`, where c is the cycle of the beat
+    with the frame start of F. The queue holds A's descriptor and Y, whose frame never arrives, and F carries
+    the tag after Y's. F's descriptor D is pushed at edge c + d, one trial per d. F's comparisons run in
+    slots c (Y lost) and c + 1, whatever the buffer holds, so F binds only when D is open for slot c + 1 and is
+    dropped otherwise. Frame G follows once A, F and D have settled, with its descriptor pushed after D, and
+    binds behind D or behind D's lost take.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200, "tag": 0x2000}
+    rate = burst_rate(sc)
+
+    # The shortest burst that holds `held` steps past the frame start
+    length = 4
+    while True:
+        dec = dry_model(sc, held_start_frames(sc, {"tag": 0}, length, rate))
+        start, slots = held_slots(dec)
+        if slots and slots[-1] - start >= held:
+            break
+        length += 1
+    sc.comment(f"a burst of {length} steps at rate {rate} holds slots {slots[0] - start} to {slots[-1] - start} "
+               "after the frame start")
+    reach(sc, f"burst of {length} steps, held slots c+{slots[0] - start} to c+{slots[-1] - start}")
+
+    for edge in edges:
+        start_cycle = state["cycle"]
+        state["cycle"] += HELD_WINDOW
+        stream = LlrStream(sc)
+        frames = held_start_frames(sc, state, length, rate)
+        for frame in frames:
+            stream.add(frame)
+        stream.push_descriptors()
+        cycles = line.stream(stream, start_cycle)
+        dec = held_model(sc, stream, sc.llr[-len(cycles):], cycles[0])
+        c, _ = held_slots(dec)
+        sc.comment(f"F's descriptor pushed at edge c{edge:+d}, with F's frame start in the beat at c = {c}")
+        f_frame, g_frame = frames[2], frames[3]
+        sc.push(1, f_frame["length"], 0, f_frame["rate"], 1, tag=f_frame["tag"], at=c + edge)
+        sc.push(1, g_frame["length"], 0, g_frame["rate"], 1, tag=g_frame["tag"], at=c + 40)
+        sc.drain(1)
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
+# COUNT WINDOW AT A DECODER SOFT RESET
+COUNT_WINDOW = 24  # W of "Interrupts and counters", the same at every build
+
+
+def dec_nodesc_window(cfg, seed, name, lost_counts=None):
+    """Decoder soft resets at every offset from a frame start with no descriptor that waits behind lost
+    descriptors; NO_DESC is read after each one.
+
+    F is a frame of three beats with no descriptor, sent to an idle input behind 1, 4 and dec_desc_depth
+    descriptors whose frames never arrive. Its comparisons take the lost descriptors one per slot from the
+    slot of its first beat, so its beats are discarded only after them. The reset moves from the first beat
+    to W + 2 cycles past it, and on until W + 2 cycles past the last lost take, so that the later resets
+    find the discards more than W cycles back and the count exact.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200, "tag": 0x6000}
+    for count in lost_counts or (1, 4, cfg.dec_desc_depth):
+        sc.comment(f"{count} lost descriptor(s) ahead of a frame start with no descriptor")
+        for offset in range(0, count + COUNT_WINDOW + 5):
+            start = state["cycle"]
+            state["cycle"] += HELD_WINDOW
+            stream = LlrStream(sc)
+            for _ in range(count):
+                stream.add(lost_frame(state))
+            stream.add(dict(nodesc_frame(state, 3), burst=True))
+            stream.push_descriptors()
+            cycles = line.stream(stream, start)
+            sc.comment(f"reset {offset} cycles after the frame start at {cycles[0]}")
+            soft_reset_at(sc, cycles[0] + offset, max(6, cycles[-1] - cycles[0] - offset + 1))
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
+# ENCODER SOFT RESET AT A BEAT THAT ENDS TWO FRAMES
+INFO_FIRST = 9      # cycle of an information beat queued with gap 0 at the start, with TREADY high
+
+
+def two_end_plan(code):
+    """Rate and length of a continuous frame P with an odd number of halves, so that a one-step frame Q
+    whose v is punctured fills half 1 of P's last beat, and Q's rate."""
+    q_rate = one_step_rates(code, 1)[0]
+    for rate in (3, 2, 1):
+        for length in range(6, 14):
+            if sum(1 + code.v_sent(rate, i) for i in range(length)) % 2:
+                return rate, length, q_rate
+    raise SystemExit("no frame with an odd number of halves")
+
+
+def enc_srst_two_ends(cfg, seed, name, offsets=range(-3, 5)):
+    """Encoder soft resets around a coded beat b that ends frame P in half 0 and holds all of the one-half
+    frame Q in half 1; the records are read after each trial.
+
+    P and Q are continuous frames of slot 0, pushed long before their information beats, which are taken
+    back to back from a known cycle. The beat b leaves LAT_ENC cycles after Q's handshake, and ENC_SRST first
+    reads 1 from b - 3 to b + 4, one trial each. P completes at b + 1 and Q at b + 2, so a reset from b + 1
+    keeps P and aborts Q, and one from b + 2 keeps both.
+    """
+    sc = Scenario(name, cfg, seed)
+    sc.stamp()
+    setup(sc)
+    code = sc.slot_code[0]
+    p_rate, p_length, q_rate = two_end_plan(code)
+    sc.comment(f"P: {p_length} steps at rate {p_rate}, Q: one step at rate {q_rate}")
+    cycle = host_time(sc) + 200
+    last = INFO_FIRST - 1
+    for offset in offsets:
+        tag = take_tag(sc)
+        sc.push(0, p_length, 0, p_rate, 0, tag=tag)
+        sc.push(0, 1, 0, q_rate, 0, tag=take_tag(sc))
+        for step in range(p_length + 1):
+            gap = cycle - last - 1 if step == 0 else 0
+            sc.info.append((gap, sc.rng.getrandbits(32) & cfg.lane_mask, 0, int(step in (p_length - 1, p_length))))
+        last = cycle + p_length
+        beat = last + pm.LAT_ENC
+        sc.comment(f"reset at b{offset:+d}, with b = {beat} the beat of Q's step taken at {last}")
+        sc.until(beat + offset - HOST_WRITE)
+        sc.w(pm.CTRL, 1)
+        sc.idle(6)
+        sc.w(pm.CTRL, 0)
+        sc.last_term[0] = 1
+        sc.drain(0)
+        cycle += 400
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={cycle + 20000}"
+    return sc
+
+
+# DECODER TAG ORDER
+def dec_tag_order(cfg, seed, name):
+    """Decoder pushes refused for their tag, with the frames that carry the refused tags sent among bound ones.
+
+    In the first group the push of Z, 50 behind Y, is refused, and behind a burst that holds them in the
+    buffer the frames of Y, of a stale tag 60 behind Y and of Z's tag arrive before the frame of the next
+    accepted tag. In the second group a push repeats the accepted tag and a frame repeats it behind the bound
+    frame. In the third group a push 32768 ahead is refused and its frame follows the bound ones. Only the
+    frames of accepted descriptors bind, and the others count in NO_DESC.
+    """
+    sc = Scenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    rate = burst_rate(sc)
+    stream = LlrStream(sc)
+
+    def frame(tag, length=3, fate=None, **extra):
+        out = {"length": length, "slot": 0, "rate": 0, "term": 1, "tag": tag & 0xFFFF, "burst": True, **extra}
+        if fate:
+            out.update(fate=fate, apart=True)
+        return out
+
+    def push(entry):
+        sc.push(1, entry["length"], entry["slot"], entry["rate"], entry["term"], tag=entry["tag"])
+
+    y = 0x0100
+    groups = [
+        ("a push 50 behind the accepted tag",
+         [frame(y - 1, 24, rate=rate, term=0), frame(y), frame(y - 60, 2, "nodesc"), frame(y - 50, 2, "nodesc"),
+          frame(y + 1, 4)],
+         [0, 1, ("refused", 3), 4]),
+        ("a push of the accepted tag again",
+         [frame(y + 2, 5), frame(y + 2, 2, "nodesc"), frame(y + 3, 3)],
+         [0, ("refused", 1), 2]),
+        ("a push 32768 ahead of the accepted tag",
+         [frame(y + 4, 3), frame(y + 5, 3), frame(y + 4 + 0x8000, 2, "nodesc")],
+         [0, ("refused", 2), 1]),
+    ]
+    for index, (text, frames, order) in enumerate(groups):
+        sc.comment(text)
+        if index:
+            frames[0]["pause"] = cfg.dec_latency + GROUP_PAUSE
+        for entry in order:
+            if isinstance(entry, tuple):
+                before = len(sc.outstanding[1])
+                push(frames[entry[1]])
+                assert len(sc.outstanding[1]) == before, (name, text)
+            else:
+                push(frames[entry])
+        for entry in frames:
+            stream.add(entry)
+    stream.write(noisy(sc, 0.5), host_time(sc))
+    finish(sc)
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -2900,6 +3118,14 @@ def build_list():
         ("lanes1_dec_nodesc_cut", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 104, n, "cut")),
         ("lanes1_dec_nodesc_run", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 105, n, "run")),
         ("lanes1_dec_nodesc_twice", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 106, n, "twice")),
+        ("small_dec_push_edge", SMALL, "dec", lambda n: dec_push_edge(SMALL, 107, n)),
+        ("lanes1_dec_push_edge", lanes1, "dec", lambda n: dec_push_edge(lanes1, 108, n)),
+        ("small_dec_nodesc_window", SMALL, "dec", lambda n: dec_nodesc_window(SMALL, 109, n)),
+        ("lanes1_dec_nodesc_window", lanes1, "dec", lambda n: dec_nodesc_window(lanes1, 110, n)),
+        ("small_enc_srst_two_ends", SMALL, "enc", lambda n: enc_srst_two_ends(SMALL, 111, n)),
+        ("lanes1_enc_srst_two_ends", lanes1, "enc", lambda n: enc_srst_two_ends(lanes1, 112, n)),
+        ("small_dec_tag_order", SMALL, "dec", lambda n: dec_tag_order(SMALL, 113, n)),
+        ("lanes1_dec_tag_order", lanes1, "dec", lambda n: dec_tag_order(lanes1, 114, n)),
     ] + sweep_list()
 
 
