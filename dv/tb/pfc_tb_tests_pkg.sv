@@ -869,8 +869,11 @@ package pfc_tb_tests_pkg;
       string part;
       build_code();
       if ($value$plusargs("PART=%s", part)) begin
-        if (part != "length_limit") fail($sformatf("unknown part %s", part));
-        check_length_limit();
+        case (part)
+          "length_limit": check_length_limit();
+          "tag_order": check_tag_order();
+          default: fail($sformatf("unknown part %s", part));
+        endcase
         return;
       end
       host.read_expect(REG_TBL_STATUS, 0, '1, RESP_OKAY, "TBL_STATUS after reset");
@@ -1178,6 +1181,90 @@ package pfc_tb_tests_pkg;
                          "queue status after the aborted records");
       end
       host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
+    endtask
+
+    // DECODER TAG ORDER
+    // A decoder push is taken only with a tag 1 to 32767 ahead of the previous
+    // accepted decoder tag, until rst_n or a decoder soft reset clears it. No
+    // LLR beat is sent, so every accepted descriptor stays queued.
+    task check_tag_order();
+      logic [31:0] refused;
+      int queued;
+      load_and_commit(0);
+      counter(CNT_DESC_REFUSED, refused);
+      queued = 0;
+
+      // Order against the previous accepted tag, modulo 2^16
+      dec_push(16'h8000, RESP_OKAY, "first decoder push after rst_n", refused, queued);
+      dec_push(16'h8000, RESP_SLVERR, "the same tag again", refused, queued);
+      dec_push(16'h7FFF, RESP_SLVERR, "a tag one behind", refused, queued);
+      dec_push(16'h0000, RESP_SLVERR, "a tag 32768 ahead", refused, queued);
+      dec_push(16'hFFFF, RESP_OKAY, "a tag 32767 ahead", refused, queued);
+      dec_push(16'h0003, RESP_OKAY, "a tag four ahead across the wrap", refused, queued);
+      dec_push(16'h0001, RESP_SLVERR, "a tag two behind across the wrap", refused, queued);
+      dec_push(16'h0004, RESP_OKAY, "the next tag after refused pushes", refused, queued);
+
+      // The encoder path has no tag rule, and its soft reset leaves the decoder's order alone
+      for (int i = 0; i < 3; i++)
+        push_desc(PATH_ENC, 8, 0, 0, 1, i == 2 ? 16'h0001 : 16'h0004, RESP_OKAY,
+                  "encoder push with a repeated or older tag");
+      host.write_expect(REG_CTRL, 32'h1, RESP_OKAY, "encoder soft reset on");
+      for (int i = 0; i < 3; i++)
+        expect_record(PATH_ENC, i == 2 ? 16'h0001 : 16'h0004, 12'h047, 12'hFFF, -1,
+                      "aborted encoder record");
+      host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "encoder soft reset off");
+      dec_push(16'h0002, RESP_SLVERR, "a tag behind after an encoder soft reset", refused, queued);
+
+      // A decoder soft reset lets the next push take any tag
+      host.write_expect(REG_CTRL, 32'h2, RESP_OKAY, "decoder soft reset on");
+      expect_record(PATH_DEC, 16'h8000, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      expect_record(PATH_DEC, 16'hFFFF, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      expect_record(PATH_DEC, 16'h0003, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      expect_record(PATH_DEC, 16'h0004, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "decoder soft reset off");
+      queued = 0;
+      dec_push(16'h0002, RESP_OKAY, "first push after a decoder soft reset", refused, queued);
+      dec_push(16'h0002, RESP_SLVERR, "the same tag after a decoder soft reset", refused, queued);
+      dec_push(16'h8002, RESP_SLVERR, "a tag 32768 ahead after a decoder soft reset", refused,
+               queued);
+
+      // So does rst_n, after which the slot must be loaded again
+      host.hard_reset(5);
+      host.clocks(2);
+      expect_counter(CNT_DESC_REFUSED, 0, "DESC_REFUSED after rst_n");
+      refused = 0;
+      queued  = 0;
+      load_and_commit(0);
+      dec_push(16'h0001, RESP_OKAY, "first push after rst_n", refused, queued);
+      dec_push(16'h0001, RESP_SLVERR, "the same tag after rst_n", refused, queued);
+      dec_push(16'h0002, RESP_OKAY, "the next tag after rst_n", refused, queued);
+
+      host.write_expect(REG_CTRL, 32'h2, RESP_OKAY, "decoder soft reset on");
+      expect_record(PATH_DEC, 16'h0001, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      expect_record(PATH_DEC, 16'h0002, 12'h047, 12'hFFF, 0, "aborted decoder record");
+      host.write_expect(REG_CTRL, 32'h0, RESP_OKAY, "decoder soft reset off");
+      host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
+    endtask
+
+    // One decoder push of a terminated slot-0 frame. A refused push counts in
+    // DESC_REFUSED, sets its IRQ_STATUS bit and leaves the queue as it was.
+    task dec_push(logic [15:0] tag, logic [1:0] expected, string what, inout logic [31:0] refused,
+                  inout int queued);
+      logic [31:0] status;
+      host.write_expect(REG_IRQ_STATUS, '1, RESP_OKAY, "IRQ_STATUS clear");
+      push_desc(PATH_DEC, 12, 0, 0, 1, tag, expected, $sformatf("%s (tag %04h)", what, tag));
+      if (expected == RESP_OKAY) queued++;
+      else refused++;
+      expect_counter(CNT_DESC_REFUSED, refused, what);
+      expect_irq_bit(IRQ_DESC_REFUSED, expected != RESP_OKAY, what);
+      read(REG_DEC_Q_STATUS, status);
+      check(int'(status[7:0]) == queued && int'(status[15:8]) == cfg.cmpl_depth - queued, $sformatf(
+            "%s: %0d queued and %0d free completion entries expected, got DEC_Q_STATUS %08h",
+            what,
+            queued,
+            cfg.cmpl_depth - queued,
+            status
+            ));
     endtask
 
     // FRAME AT THE LENGTH LIMIT
