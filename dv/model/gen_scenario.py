@@ -2731,7 +2731,7 @@ def dec_tag_order(cfg, seed, name):
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
 
-def regress_stream(sc, extra=None):
+def regress_stream(sc, extra=None, later=None):
     """Frames of random length, rate and fate on LLR in, with jitter, bursts, sink stalls and soft resets."""
     cfg = sc.cfg
     rng = sc.rng
@@ -2832,16 +2832,136 @@ def regress_stream(sc, extra=None):
             start = host_time(sc)
     group_ends.append(len(sc.host))
     beats = stream.write(noisy(sc, rng.choice((0.0, 0.5, 0.7))), start)
+    finish_at = len(sc.host)
     finish(sc)
+    finish_lines = len(sc.host) - finish_at
     plan = []
     beat = 0
     for _ in range(rng.randint(0, 12)):
         beat += rng.randint(1, 300)
         plan.append((beat, rng.choice((1, 3, 10, 40, 100))))
     sc.sink = plan
+    episode = later is not None and later.random() < 0.3
     if extra is not None and extra.random() < 0.3:
         sent = [index for index, group in enumerate(groups) if any(f.get("fate") != "lost" for f in group)]
         stream_reset(sc, extra, beats, [group_ends[index] for index in sent], cfg.dec_latency + 600)
+    if later is not None:
+        if episode:
+            encoder_reset_episode(sc, later, beats, len(sc.host) - finish_lines)
+        polls = [index for index, text in enumerate(sc.host) if text.startswith(f"Q {pm.DEC_Q_STATUS:x} ")]
+        if polls and later.random() < 0.2:
+            refused_tag_push(sc, later, later.choice(polls))
+        if later.random() < 0.4:
+            late_push(sc, later, groups, beats, cfg.dec_latency + 600)
+
+
+def beat_cycles(beats):
+    """Cycle of every LLR beat of the scenario."""
+    cycles = []
+    cycle = LLR_FIRST - 1
+    for gap, *_ in beats:
+        cycle += 1 + gap
+        cycles.append(cycle)
+    return cycles
+
+
+def late_push(sc, later, groups, beats, pause):
+    """Push the first descriptor of a later group close to the group's first frame start.
+
+    The push is drawn from 8 edges before that frame start to 4 after it, so that the comparisons of the frame
+    start may or may not see it. The group's other descriptors follow right behind it and are open before
+    the group's next frame start, so a descriptor that the first frame start misses is taken as lost there
+    and every group still resolves on its own.
+    """
+    cycles = beat_cycles(beats)
+    starts = []
+    for index, (cycle, (gap, _, user, _)) in enumerate(zip(cycles, beats)):
+        fields = pm.unpack_packed_user(user)
+        starts += [(cycle, index) for h in range(1 if fields["partial"] else 2) if fields["sof"][h]]
+    sent_groups = [index for index, group in enumerate(groups) if any(f.get("fate") != "lost" for f in group)]
+    group_starts = [cycles[0]] + [cycle for index, cycle in enumerate(cycles) if index and beats[index][0] >= pause]
+    candidates = []
+    for index, first in zip(sent_groups, group_starts):
+        group = groups[index]
+        pushed = [frame for frame in group if frame.get("fate") != "nodesc"]
+        sent = [frame for frame in group if frame.get("fate") != "lost"]
+        if not index or first == cycles[0] or len(pushed) < 2 or len(sent) < 2:
+            continue
+        following = [cycle for cycle, _ in starts if cycle > first]
+        if following and following[0] > first + 6 * len(pushed) + 24:
+            candidates.append((pushed[0], first))
+    if not candidates:
+        return
+    frame, first = later.choice(candidates)
+    edge = first + later.randint(-8, 4)
+    word = frame["slot"] | frame["rate"] << 1 | frame["term"] << 3 | frame["tag"] << 16
+    line = next(index for index, text in enumerate(sc.host) if text.startswith(f"W {pm.DEC_DESC_PUSH:x} {word:x} "))
+    sc.host[line:line] = [f"# descriptor pushed at edge {edge}, {edge - first:+d} from the group's first frame start",
+                          f"A {edge - HOST_WRITE}"]
+
+
+def refused_tag_push(sc, later, at):
+    """A decoder push out of tag order at the host position `at`, behind the tags pushed so far."""
+    pushes = [int(text.split()[2], 16) >> 16 for text in sc.host[:at]
+              if text.startswith(f"W {pm.DEC_DESC_PUSH:x} ") and text.split()[3] == "0"]
+    resets = [index for index, text in enumerate(sc.host[:at]) if text.startswith(f"W {pm.CTRL:x} 2 ")]
+    last_push = max((index for index, text in enumerate(sc.host[:at])
+                     if text.startswith(f"W {pm.DEC_DESC_PUSH:x} ") and text.split()[3] == "0"), default=None)
+    if not pushes or (resets and resets[-1] > last_push):
+        return
+    tag = (pushes[-1] + later.choice((0, -1, -later.randint(2, 0x7FFF), 0x8000))) & 0xFFFF
+    sc.host[at:at] = ["# decoder push out of tag order",
+                      f"W {pm.DEC_DESC_LEN:x} 5 0",
+                      f"W {pm.DEC_DESC_PUSH:x} {1 << 3 | tag << 16:x} {pm.SLVERR:x}"]
+
+
+def encoder_reset_episode(sc, later, beats, at):
+    """Encoder frames after the LLR traffic, and an encoder soft reset around the last coded beat.
+
+    One continuous or terminated frame, or a frame whose last half fills half 0 of a beat and a one-half frame
+    behind it, is pushed and its information beats are taken back to back from a known cycle. ENC_SRST first
+    reads 1 from two cycles before to three after the estimated last coded beat, drawn once. The host lines go
+    in at position `at`, ahead of the final drain.
+    """
+    cfg = sc.cfg
+    code = sc.slot_code[0]
+    saved, sc.host = sc.host, []
+    start = beat_cycles(beats)[-1] + 300
+    sc.comment("encoder soft reset around the last coded beat of a frame")
+    kind = later.choice(("two ends", "continuous", "terminated"))
+    frames = []
+    if kind == "two ends" and one_step_rates(code, 1):
+        p_rate, p_length, q_rate = two_end_plan(code)
+        frames = [(p_length, p_rate, 0), (1, q_rate, 0)]
+    else:
+        frames = [(later.randint(1, 3 * code.m), later.randrange(4), int(kind == "terminated"))]
+    assert not sc.info, sc.name
+    enc = pm.EncoderPath(cfg)
+    fresh = True
+    cycle = start
+    for length, rate, term in frames:
+        tag = take_tag(sc)
+        sc.push(0, length, 0, rate, term, tag=tag)
+        enc.push(pm.Descriptor(0, length, 0, rate, term, tag, code, fresh, 0))
+        fresh = bool(term)
+        for step in range(length):
+            data = later.getrandbits(32) & cfg.lane_mask
+            enc.info(cycle, data, 0, int(step == length - 1))
+            sc.info.append((start - INFO_FIRST if cycle == start else 0, data, 0, int(step == length - 1)))
+            cycle += 1
+    halves = enc.halves
+    tail = sum(1 for half in halves if half.info_cycle is None and half.first)
+    beat = cycle - 1 + tail + pm.LAT_ENC + len(halves) % 2
+    offset = later.randint(-2, 3)
+    sc.comment(f"{kind}: {len(halves)} halves, last coded beat estimated at {beat}, reset at {beat + offset}")
+    sc.until(beat + offset - HOST_WRITE)
+    sc.w(pm.CTRL, 1)
+    sc.idle(later.randint(1, 10))
+    sc.w(pm.CTRL, 0)
+    sc.last_term[0] = 1
+    sc.drain(0)
+    lines, sc.host = sc.host, saved
+    sc.host[at:at] = lines
 
 
 def stream_reset(sc, extra, beats, group_ends, pause):
@@ -2990,8 +3110,11 @@ def regress(seed, out):
     setup(sc, codes)
     if extra.random() < 0.3:
         sc.w(pm.DEC_CFG, extra.randint(1, cfg.num_proc) | extra.choice((0, 1, 2, 3, 31)) << 8)
+    # Draws added with the pinned comparison slots, the encoder reset rule and the decoder tag order come from
+    # a third generator, for the same reason.
+    later = random.Random((2 << 32) + seed)
     if kind == "stream":
-        regress_stream(sc, extra)
+        regress_stream(sc, extra, later)
     else:
         regress_loopback(sc, extra)
     sc.args[1] = "+MAX_CYCLES=2000000"
