@@ -12,6 +12,8 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
+READ_SLACK = 8  # cycles before a counter read in which an event may or may not show
+COUNT_SLACK = 2  # the same for NO_DESC and OVERRUN, whose window W is added to each beat
 
 
 class Mismatch(Exception):
@@ -90,7 +92,8 @@ class Checker:
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
         self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
-        self.optional = set()  # lost records whose DEC_LOST count a soft reset may have prevented
+        self.dec.planned_cuts = sorted(self.dec_srst_set | {cycle for cycle, _, _, kind, fields in self.trace
+                                                            if kind == "RST" and fields[0] == 0})
 
     def fail(self, cycle, what, expected, got):
         raise Mismatch(f"{self.name} seed {self.seed} cycle {cycle}: {what}: expected {expected}, got {got}")
@@ -105,24 +108,12 @@ class Checker:
     # host
     def on_axw(self, cycle, addr, data, resp):
         result = self.regs.write(cycle, addr, data)
-        if addr == pm.CTRL:
-            self.optional_lost()
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
             return
         if result != resp:
             self.fail(cycle, f"write {addr:03x} <- {data:08x} response", result, resp)
-
-    def optional_lost(self):
-        """A lost take has a lower bound on its slot only, so a soft reset inside its window may abort the
-        descriptor instead, and then DEC_LOST does not count it."""
-        for record in self.dec.records:
-            if record.may_abort and record.status & pm.ST_LOST and id(record) not in self.optional:
-                self.optional.add(id(record))
-                for log in (self.regs.counters[pm.CNT_DEC_LOST], self.regs.irq[pm.CNT_DEC_LOST]):
-                    log.events = [(when, amount, float("inf") if when == record.done_cycle else last)
-                                  for when, amount, last in log.events]
 
     def on_axr(self, cycle, addr, data, resp):
         regs, cfg = self.regs, self.cfg
@@ -155,8 +146,9 @@ class Checker:
         if pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT:
             index = (addr - pm.COUNTERS) // 4
             log = regs.counters[index]
+            slack = COUNT_SLACK if index in (pm.CNT_NO_DESC, pm.CNT_OVERRUN) else READ_SLACK
             self.defer(cycle, what + f" (counter {index})",
-                       lambda log=log: self.window_check(log, cycle, data, 0xFFFFFFFF))
+                       lambda log=log: self.window_check(log, cycle, data, 0xFFFFFFFF, slack))
             return
         if addr == pm.IRQ_STATUS:
             def irq_check(irq=regs.irq):
@@ -237,8 +229,8 @@ class Checker:
                          pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3, pm.TBL_ADDR, pm.TBL_DATA, pm.TBL_STATUS)
                 or pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT)
 
-    def window_check(self, log, cycle, data, mask):
-        low, high = log.window(cycle, 8)
+    def window_check(self, log, cycle, data, mask, slack):
+        low, high = log.window(cycle, slack)
         if low != high:
             return low <= data <= high, f"{low}..{high}", data
         return data == low & mask, low & mask, data
@@ -301,6 +293,7 @@ class Checker:
         if tlast != (user["eof"][0] | user["eof"][1]):
             self.fail(cycle, "TLAST against eof", user["eof"][0] | user["eof"][1], tlast)
         last_half = None
+        ended = 0
         for h in range(count):
             if not self.enc.halves:
                 self.fail(cycle, f"coded half {h} with no step behind it", "nothing", f"{tdata:x}")
@@ -312,7 +305,8 @@ class Checker:
                 desc = half.record.desc
                 self.fail(cycle, f"coded half {h} (frame tag {desc.tag:04x} step {half.step})",
                           "data %x sof %d eof %d mrk %d tag %x" % want, "data %x sof %d eof %d mrk %d tag %x" % got)
-            self.enc.half_taken(cycle, half)
+            self.enc.half_taken(cycle, half, second=ended > 0)
+            ended += half.eof
             halves = self.traced.setdefault(id(half.record), (half.record, {}))[1].setdefault(half.step, [])
             halves.append(data)
             if half.first:
@@ -598,6 +592,13 @@ class Checker:
                     self.chains_by_rate[rate] += 1
             chain = []
 
+    def log_events(self):
+        for path in (self.enc, self.dec):
+            for event in path.events:
+                self.regs.event(*event)
+                self.totals[event[1]] += event[2] if len(event) > 2 else 1
+            path.events.clear()
+
     def handler_table(self, handlers):
         """Trace line handlers by kind; a derived checker may add kinds or wrap these."""
         return handlers
@@ -632,20 +633,20 @@ class Checker:
             handler = handlers.get(kind)
             if handler is None:
                 self.fail(cycle, "unknown trace line", "known kind", kind)
+
+            # What the trace so far decides: encoder completions that no reset can overtake, and frame-start
+            # comparisons whose slots see only pushes already traced
+            self.enc.release(cycle - 1)
+            self.dec.advance(cycle - 1)
+            self.log_events()
             try:
                 handler(cycle, fields)
             except pm.ModelError as error:
                 self.fail(cycle, str(error), "-", kind)
-            for path in (self.enc, self.dec):
-                for event in path.events:
-                    self.regs.event(*event)
-                    self.totals[event[1]] += event[2] if len(event) > 2 else 1
-                path.events.clear()
+            self.log_events()
         self.enc.settle()
-        for event in self.enc.events:
-            self.regs.event(*event)
-            self.totals[event[1]] += event[2]
-        self.enc.events.clear()
+        self.dec.advance(float("inf"))
+        self.log_events()
         last_cycle = self.trace[-1][0] if self.trace else 0
         if self.enc.halves and not self.enc.in_reset:
             half = self.enc.halves[0]

@@ -100,14 +100,35 @@ def read_spec_timing(path=SPEC_PATH):
         raise SystemExit(f"{path}: no value for {', '.join(missing)} in the latency table")
     timing = {name: int(value) for name, value in found.items()}
 
-    # Packing allowance of the slot rule and the slot from which a pushed descriptor is compared
+    # Constants stated in sentences
     flat = " ".join(text.split())
     for name, pattern in (("P", r"P = (\d+) is the packing allowance"),
-                          ("OPEN_AFTER", r"is open for the comparisons of slot e \+ (\d+)")):
+                          ("OPEN_AFTER", r"is open for the comparisons of slot e \+ (\d+) and later"),
+                          ("OPEN_TABLE", r"takes part in the comparisons of slot e \+ (\d+) and later"),
+                          ("W", r"The window W is (\d+) cycles at every build")):
         found = re.search(pattern, flat)
         if not found:
-            raise SystemExit(f"{path}: no value for {name} in \"Step slots\" or \"Binding LLR frames\"")
+            raise SystemExit(f"{path}: no sentence gives {name} (pattern \"{pattern}\")")
         timing[name] = int(found.group(1))
+    if timing.pop("OPEN_TABLE") != timing["OPEN_AFTER"]:
+        raise SystemExit(f"{path}: \"Requests that meet\" and \"Binding LLR frames\" differ on the first slot "
+                         "whose comparisons see a pushed descriptor")
+
+    # Rules the model implements as written; a change of wording must be looked at
+    for rule in ("F's first comparison runs in slot max(c, t + 1)",
+                 "completes that descriptor in slot i + 1, and F's next comparison runs in slot i + 1",
+                 "The comparison that finds a match or no descriptor is F's last, and its result takes effect "
+                 "in the next slot",
+                 "A frame is bound in the slot of its first step, which comes after its last comparison",
+                 "The comparison of slot j is the one that runs in slot j and whose result takes effect in slot j + 1",
+                 "a beat whose discard the rule places in cycles r - W to r - 1 therefore counts once or not at all, "
+                 "and every beat whose discard it places before r - W counts exactly once",
+                 "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
+                 "or earlier",
+                 "the tag is not 1 to 32767 ahead, modulo 2^16, of the tag of the previous accepted decoder "
+                 "descriptor"):
+        if rule not in flat:
+            raise SystemExit(f"{path}: the rule \"{rule}\" is missing")
     return timing
 
 
@@ -124,6 +145,7 @@ HEAD = D_RX - ALLOW         # slot to head entry
 TAKE_SPACING = 1  # slots between two takes
 READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
 OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
+COUNT_WINDOW = SPEC_TIMING["W"]  # NO_DESC and OVERRUN may count this many cycles after the rule's discard
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_CLOSE = (1 << CONSTS["WAIT_W"]) - 1  # marks a closing beat
 WAIT_MAX = WAIT_CLOSE - 1  # a data beat's wait saturates here
@@ -461,7 +483,6 @@ class Record:
     popped: bool = False
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
-    bound_next: object = None  # frame bound right after this lost descriptor
     may_abort: bool = False    # a soft reset came inside its completion window
     found: tuple = None        # (cycle, counter) of a short or long input not yet logged
     excess_done: bool = False  # the excess beats of a long input have all been taken
@@ -532,6 +553,7 @@ class EncoderPath:
         self.nondata = 0
         self.irregular = True
         self.steps = []  # unpunctured steps not yet seen at the probe
+        self.completing = []  # records whose completion cycle a soft reset can still overtake
         self.cut_cycle = cycle
 
     def push(self, desc):
@@ -571,11 +593,23 @@ class EncoderPath:
 
     def settle(self):
         """At the end of a run, a short or long input whose frame never ended may or may not have counted."""
+        self.release(float("inf"))
         for record in self.records:
             if record.found:
                 self._log_found(record, float("inf"))
 
+    def release(self, limit):
+        """Count the completions up to cycle `limit`, which no later soft reset can abort."""
+        for record in [r for r in self.completing if r.done_cycle <= limit]:
+            self.completing.remove(record)
+            self.events.append((record.done_cycle, CNT_ENC_FRAMES, 1))
+
     def soft_reset(self, cycle):
+        # A record that completes in the reset's first cycle is kept, a later one aborted.
+        self.release(cycle)
+        for record in self.completing:
+            record.done_cycle = None
+        self.completing = []
         for record in self.records:
             if record.found:
                 self._log_found(record, float("inf"))
@@ -685,11 +719,12 @@ class EncoderPath:
             if last:
                 self.current = None
 
-    def half_taken(self, cycle, half):
+    def half_taken(self, cycle, half, second=False):
+        """A coded half taken at edge `cycle`; `second` for the second frame that the beat ends."""
         if half.eof:
             record = half.record
-            record.done_cycle = cycle
-            self.events.append((cycle, CNT_ENC_FRAMES, 1))
+            record.done_cycle = cycle + 1 + int(second)
+            self.completing.append(record)
             if record.found and (record.found[1] == CNT_ENC_SHORT or record.excess_done):
                 self._log_found(record, cycle)
             if record.status & ST_TERM_FAIL:
@@ -744,6 +779,7 @@ class Registers:
         self.last_term = [1, 1]  # previous accepted descriptor per path was terminated
         self.last_slot = [0, 0]
         self.last_desc = [None, None]
+        self.last_tag = None     # tag of the last accepted decoder descriptor since a reset of the path
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
     def event(self, cycle, counter, amount=1, latest=None):
@@ -789,6 +825,8 @@ class Registers:
                     path.soft_reset(cycle)
                     path.in_reset = True
                     self.last_term[bit] = 1
+                    if bit:
+                        self.last_tag = None
                 if not (self.ctrl >> bit) & 1:
                     path.in_reset = False
             return OKAY
@@ -860,7 +898,9 @@ class Registers:
         depth = cfg.dec_desc_depth if path_index else cfg.enc_desc_depth
         refuse = (path.in_reset or length == 0 or not self.slot_valid[fields["slot"]]
                   or (not self.last_term[path_index] and self.last_slot[path_index] != fields["slot"])
-                  or self.reserved[path_index] >= cfg.cmpl_depth)
+                  or self.reserved[path_index] >= cfg.cmpl_depth
+                  or (path_index == 1 and self.last_tag is not None
+                      and not 1 <= (fields["tag"] - self.last_tag) & 0xFFFF <= 0x7FFF))
         maybe_full = path.maybe_full(cycle, depth)
 
         def accept():
@@ -875,6 +915,8 @@ class Registers:
             self.last_term[path_index] = fields["term"]
             self.last_slot[path_index] = fields["slot"]
             self.reserved[path_index] += 1
+            if path_index:
+                self.last_tag = fields["tag"]
 
         def refuse_action():
             self.event(cycle, CNT_DESC_REFUSED)
@@ -970,6 +1012,41 @@ class DecStep:
             return self.hold is not None and self.hold >= cycle
         return self.slot >= cycle
 
+    @property
+    def held_through(self):
+        """Last cycle in which the step keeps its beats, None while it is incomplete."""
+        if self.slot is None:
+            return None
+        if self.slot < 0:
+            return -1 if self.hold is None else self.hold
+        return self.slot
+
+
+@dataclass(eq=False)
+class Hold:
+    """A frame start whose comparisons complete lost descriptors keeps its beats until the last of them."""
+    slot: int = None  # last cycle held, None while the comparisons run
+
+    def holds(self, cycle):
+        return self.slot is None or self.slot >= cycle
+
+    @property
+    def held_through(self):
+        return self.slot
+
+
+@dataclass(eq=False)
+class LlrBeat:
+    cycle: int
+    user: dict
+    values: np.ndarray
+    count: int
+    half: int = 0           # next half to decide
+    started: bool = False   # the overrun decision is made
+    discarded: bool = False
+    dropped: bool = False
+    carried: list = field(default_factory=list)  # steps and comparison holds of the beat
+
 
 @dataclass(eq=False)
 class DecSegment:
@@ -1012,12 +1089,16 @@ class DecoderPath:
         self.records_seen = []
         self.expected = []
         self.gaps = []     # first steps after every underrun gap
-        self.nodesc = []   # (cycle, decided by) of every beat dropped for want of a descriptor
+        self.nodesc = []   # (cycle, holders ahead) of every beat dropped for want of a descriptor
+        self.overruns = []  # cycle of every beat dropped for a full buffer
+        self.planned_cuts = []  # cycles of every reset in the trace
+        self.known = -1    # last cycle whose descriptor pushes have all been seen
         self._clear()
         self.rst_low = False
 
     # state
     def hard_reset(self, cycle):
+        self._flush_inbox()
         self.cuts.append((cycle, True))
         self._clear()
 
@@ -1039,9 +1120,9 @@ class DecoderPath:
         self.overrun_drop = False  # beats are discarded up to the next frame start after an overrun
         self.close = None      # frame whose late close notice waits for its slot
         self.desc_slot = None  # last slot in which the head interface took a descriptor
-        self.floor = None      # earliest slot of the next frame's first step, after its comparisons
+        self.compare = None    # comparisons of the frame start that waits for its slots
+        self.inbox = []        # beats taken and not yet decided
         self.last_bind = -100
-        self.last_taken = 0    # descriptors the last frame start took off the queue
         self.taken = []        # (record, cycle, frame) of every descriptor taken off the queue
 
     def rst_release(self, cycle):
@@ -1090,14 +1171,17 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
-        # A record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
+        # Comparisons run up to the slot before the reset, so every lost completion so far is kept. A record
+        # completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
+        self._flush_inbox()
         for record in self.records:
+            if record.status & ST_LOST:
+                continue
             if record.done_cycle is None or record.done_cycle >= cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
                 record.done_late = None
-                record.bound_next = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
             elif not record.steps and record.done_late is not None and record.done_late >= cycle:
                 # A record with no step completes at a time known only within a window, so a reset inside
@@ -1157,74 +1241,73 @@ class DecoderPath:
 
     def _first_slot(self, ready, frame):
         """Slot of a frame's first step (or of a frame with no complete step), where it binds."""
-        floor = frame.floor
-        if self.desc_slot is not None:
-            floor = max(self.desc_slot + TAKE_SPACING, floor if floor is not None else 0)
-        carried = self._settle_close(max(ready, floor if floor is not None else ready))
-        slot = carried if carried is not None else self._next_slot(ready, floor)
+        carried = self._settle_close(max(ready, frame.floor))
+        slot = carried if carried is not None else self._next_slot(ready, frame.floor)
         self.desc_slot = slot
         return slot
 
     # binding
-    def _bind(self, cycle, tag):
-        compares = 0
-        lost = []
-        while self.queue:
-            head = self.queue[0]
+    def advance(self, known):
+        """Decide the beats taken so far as far as the descriptor pushes up to cycle `known` allow."""
+        self.known = max(self.known, known)
+        while self.inbox and self._decide(self.inbox[0]):
+            self.inbox.pop(0)
 
-            # A lost take in slot x acts on a comparison made in slot x - 1, which sees only open descriptors.
-            # A bind comes in the slot of the frame's first step, no earlier than x, and its comparison is
-            # taken as made in x.
-            take = cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
-            seen = take if (tag - head.desc.tag) & 0xFFFF == 0 else take - 1
-            if head.desc.push_cycle + OPEN_AFTER > seen:
+    def _can_compare(self, slot, taken):
+        """The comparison of `slot` sees every push it can see and runs before the next reset."""
+        cut = next((r for r in self.planned_cuts if r > taken), None)
+        return slot - OPEN_AFTER <= self.known and (cut is None or slot < cut)
+
+    def _start_compare(self, cycle, tag, beat):
+        hold = Hold()
+        beat.carried.append(hold)
+        first = cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
+        self.compare = {"cycle": cycle, "tag": tag, "slot": first, "lost": 0, "hold": hold}
+
+    def _compare(self):
+        """Run the waiting frame start's comparisons, one per slot; False while a slot cannot be decided yet."""
+        compare = self.compare
+        while True:
+            slot = compare["slot"]
+            if not self._can_compare(slot, compare["cycle"]):
+                return False
+            head = self.queue[0] if self.queue and self.queue[0].desc.push_cycle + OPEN_AFTER <= slot else None
+            distance = None if head is None else (compare["tag"] - head.desc.tag) & 0xFFFF
+            if distance is None or distance >= 0x8000:
                 break
-            distance = (tag - head.desc.tag) & 0xFFFF
             if distance == 0:
-                self.queue.pop(0)
-                self.last_bind = cycle + compares
-                self.last_taken = compares + 1
-                phase, expected = self._advance(head.desc)
-                self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts), self.floor)
-                self.floor = None
-                self.frames.append(self.frame)
-                self.taken.append((head, cycle, self.frame))
-                self.state = "frame"
-
-                # A lost take is bounded below only, so it may come as late as the bind that follows it.
-                for record in lost:
-                    record.bound_next = self.frame
-                self.taken = [(entry[0], entry[1], self.frame) if any(entry[0] is r for r in lost) else entry
-                              for entry in self.taken]
-                return
-            if distance >= 0x8000:
                 break
+
+            # lost: the take completes the descriptor in the next slot, where the next comparison runs
             self.queue.pop(0)
-            lost.append(head)
-            compares += 1
             self._advance(head.desc)
             self._break()
-
-            # lost comparisons in order, the first at or just before the beat
-            earliest = cycle
-            slot = earliest if self.desc_slot is None else max(earliest, self.desc_slot + TAKE_SPACING)
-            self.desc_slot = slot
-            self.floor = slot + TAKE_SPACING
+            taken = slot + 1
             head.status = ST_LOST | (head.status & ST_TERMINATED)
-            head.done_cycle = slot
-            head.done_late = slot + D_RX + 4
-            self.last_bind = max(cycle, slot)
-            self.last_taken = compares
-            self.taken.append((head, slot, None))
-            self.event(slot, CNT_DEC_LOST)
-            self.event(slot, CNT_DEC_FRAMES)
-        self.floor = None
-        self.state = "nodesc"
-        release = self._release(cycle)
-        self.taken = [(entry[0], max(entry[1], release), None) if any(entry[0] is r for r in lost) else entry
-                      for entry in self.taken]
-        for record in lost:
-            record.done_late = max(record.done_late, release + D_RX + 4)
+            head.done_cycle = taken
+            head.done_late = taken + D_RX + 4
+            self.desc_slot = taken
+            self.last_bind = taken
+            self.taken.append((head, taken, None))
+            self.event(taken, CNT_DEC_LOST)
+            self.event(taken, CNT_DEC_FRAMES)
+            compare["lost"] += 1
+            compare["slot"] = taken
+
+        # a match binds in the slot of the first step, after this comparison; no descriptor drops the frame
+        self.compare = None
+        compare["hold"].slot = slot if compare["lost"] else -1
+        if distance == 0:
+            self.queue.pop(0)
+            self.last_bind = slot + 1
+            phase, expected = self._advance(head.desc)
+            self.frame = DecFrame(head, head.desc, phase, expected, len(self.cuts), slot + 1)
+            self.frames.append(self.frame)
+            self.taken.append((head, compare["cycle"], self.frame))
+            self.state = "frame"
+        else:
+            self.state = "nodesc"
+        return True
 
     def _end_frame(self, cycle, short):
         """End the bound frame; `cycle` is when the beat that reveals the end (or a dropped beat) came."""
@@ -1244,10 +1327,7 @@ class DecoderPath:
         if not frame.steps:
             # A frame with no complete step takes a slot as if the ending beat completed a step.
             self._settle_close()
-            floor = frame.floor
-            if self.desc_slot is not None:
-                floor = max(self.desc_slot + TAKE_SPACING, floor if floor is not None else 0)
-            frame.empty_slot = self._next_slot(cycle, floor)
+            frame.empty_slot = self._next_slot(cycle, frame.floor)
             self.desc_slot = self.last_slot = frame.empty_slot
             if pending is not None:
                 pending.hold = frame.empty_slot
@@ -1328,67 +1408,75 @@ class DecoderPath:
             self.held.pop(0)
         return sum(1 for c, _ in self.held if c < cycle)
 
-    def _release(self, cycle):
-        """First cycle in which no beat ahead of a new beat is held, when the input decides on it."""
-        release = cycle
-        for _, steps in self.held:
-            for step in steps:
-                last = step.slot if step.slot is not None and step.slot >= 0 else step.hold
-                if last is not None:
-                    release = max(release, last + 1)
-        return release
-
     def llr(self, cycle, tdata, tuser, tlast):
         # CTRL changes at the edge before the B handshake of its write, so a beat in the cycle of a release
         # handshake is taken, as an information beat is.
         if self.rst_low or self.in_reset:
             return
-        lanes = self.cfg.lanes
         user = unpack_packed_user(tuser)
-        discarded = self.overrun_drop and not any(user["sof"][:1 if user["partial"] else 2])
-        if self._held(cycle) >= self.cfg.llr_buf_depth and not discarded:
-            self.event(cycle, CNT_OVERRUN)
-            if self.frame is not None:
-                self.frame.record.status |= ST_OVERRUN
-                self._end_frame(cycle, True)
-            self.state = "drop"
-            self.overrun_drop = True
-            return
         count = 1 if user["partial"] else 2
-        values = unpack_llrs(tdata, count * lanes)
-        carried = []
-        dropped = False
-        starts = False
-        for h in range(count):
-            if user["sof"][h]:
-                starts = True
-                self.overrun_drop = False
+        self.inbox.append(LlrBeat(cycle, user, unpack_llrs(tdata, count * self.cfg.lanes), count))
+        self.advance(self.known)
+
+    def _decide(self, beat):
+        """Decide one beat, or as much of it as the comparisons allow; True when it is done."""
+        cycle, user, lanes = beat.cycle, beat.user, self.cfg.lanes
+        if not beat.started:
+            beat.started = True
+            beat.discarded = self.overrun_drop and not any(user["sof"][:beat.count])
+            if self._held(cycle) >= self.cfg.llr_buf_depth and not beat.discarded:
+                self.overruns.append(cycle)
                 if self.frame is not None:
+                    self.frame.record.status |= ST_OVERRUN
                     self._end_frame(cycle, True)
-                self._bind(cycle, user["tag"][h])
+                self.state = "drop"
+                self.overrun_drop = True
+                return True
+        while beat.half < beat.count:
+            h = beat.half
+            if user["sof"][h]:
+                if self.compare is None:
+                    self.overrun_drop = False
+                    if self.frame is not None:
+                        self._end_frame(cycle, True)
+                    self._start_compare(cycle, user["tag"][h], beat)
+                if not self._compare():
+                    return False
             if self.state == "frame":
-                step = self._half(cycle, values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h], h)
-                if not carried or carried[-1] is not step:
-                    carried.append(step)
-                continue
-            if self.state == "nodesc":
-                dropped = True
+                step = self._half(cycle, beat.values[h * lanes:(h + 1) * lanes], user["mrk"][h], user["eof"][h], h)
+                if step not in beat.carried:
+                    beat.carried.append(step)
+            elif self.state == "nodesc":
+                beat.dropped = True
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
-        if dropped:
-            # The beat stays in the buffer while a step in its half 0 waits for its slot, and only then does the
-            # input reach the frame start in half 1.
-            decided = self._release(cycle)
-            for step in carried:
-                last = step.slot if step.slot is not None and step.slot >= 0 else step.hold
-                if last is not None:
-                    decided = max(decided, last + 1)
-            self.nodesc.append((cycle, decided))
+            beat.half += 1
+
+        # The discard of a dropped beat waits for every beat ahead of it and for its own steps, whose slots
+        # are known only at the end of the run.
+        if beat.dropped:
+            self.nodesc.append((cycle, [holder for _, held in self.held for holder in held] + beat.carried))
 
         # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
         # held while a beat ahead of it holds a step that waits for its slot.
-        if not discarded:
-            self.held.append((cycle, carried))
+        if not beat.discarded:
+            self.held.append((cycle, beat.carried))
+        return True
+
+    def _flush_inbox(self):
+        """At a reset, the beats not yet decided are held to the end, and only overruns are decided."""
+        for beat in self.inbox:
+            if not beat.started:
+                beat.discarded = self.overrun_drop and not any(beat.user["sof"][:beat.count])
+                if self._held(beat.cycle) >= self.cfg.llr_buf_depth and not beat.discarded:
+                    self.overruns.append(beat.cycle)
+                    self.overrun_drop = True
+                    continue
+                if any(beat.user["sof"][:beat.count]):
+                    self.overrun_drop = False
+            if not beat.discarded:
+                self.held.append((beat.cycle, beat.carried + [Hold()]))
+        self.inbox = []
 
     def decoded(self, cycle, tdata, tuser, tlast):
         self.beats.append((cycle, tdata, tuser, tlast))
@@ -1529,6 +1617,13 @@ class DecoderPath:
             kept.append(beat)
         return kept
 
+    @staticmethod
+    def discard(cycle, holders):
+        """Cycle of the rule's discard of a dropped beat taken in `cycle` behind `holders`."""
+        through = [holder.held_through for holder in holders]
+        last = float("inf") if None in through else max(through, default=-1)
+        return last + 1 if last > cycle else cycle
+
     def _flushed(self, start, when):
         """A reset between `start` and `when` flushes what was found at `start` before it counts."""
         return any(start <= cut < when for cut, _ in self.cuts)
@@ -1552,12 +1647,6 @@ class DecoderPath:
             frame.last_data = data[-1] if data else None
         self.decide()
         self.expected = self.expected_beats(checker.dstall)
-        for record in self.records_seen:
-            frame = record.bound_next
-            first = frame.steps[0].slot if frame is not None and frame.steps else None
-            first = frame.empty_slot if first is None and frame is not None else first
-            if first is not None:
-                record.done_late = max(record.done_late, first + D_RX + 4)
 
         # Counter events count when their step reaches the head or the FIFO write, unless a reset flushes it first.
         latency = HEAD + cfg.dec_latency
@@ -1568,12 +1657,17 @@ class DecoderPath:
                 checker.regs.event_at(step.slot + HEAD, CNT_UNDERRUN)
         self.gaps = entered
 
-        # A beat dropped for want of a descriptor counts once the input decides on it, which it does only after
-        # the beats ahead of it have left the buffer, so a reset before that flushes it uncounted.
-        for cycle, decided in self.nodesc:
-            if not self._flushed(cycle, decided):
-                checker.regs.event_at(cycle, CNT_NO_DESC, latest=decided)
-                checker.totals[CNT_NO_DESC] += 1
+        # Dropped beats count at their discard or up to W cycles later. A reset flushes a beat whose discard
+        # it comes before, and one whose discard lies within W cycles before it may have counted or not.
+        drops = [(CNT_OVERRUN, cycle, cycle) for cycle in self.overruns]
+        drops += [(CNT_NO_DESC, cycle, self.discard(cycle, holders)) for cycle, holders in self.nodesc]
+        for counter, cycle, discard in drops:
+            cut = next((c for c, _ in self.cuts if c > cycle), None)
+            if cut is not None and discard >= cut:
+                continue
+            latest = float("inf") if cut is not None and discard >= cut - COUNT_WINDOW else discard + COUNT_WINDOW
+            checker.regs.event_at(discard, counter, latest=latest)
+            checker.totals[counter] += 1
 
         for frame in self.frames:
             ending = self._ending(frame)

@@ -140,6 +140,7 @@ def run_path(cfg, frames, beats, active=None):
         fresh = bool(frame["term"])
     for cycle, (data, user, last) in enumerate(beats):
         dec.llr(2 * cycle + 10, data, user, last)
+    dec.advance(float("inf"))
     dec.decide()
     return dec
 
@@ -190,15 +191,6 @@ def test_zero_llrs():
 
 
 # COUNTER POINTS
-class Harness:
-    """What DecoderPath.finish needs of the trace checker."""
-
-    def __init__(self, cfg, dec):
-        self.regs = pm.Registers(cfg, [pm.EncoderPath(cfg), dec])
-        self.dstall = set()
-        self.totals = [0] * pm.NUM_CNT
-
-
 def long_frame_run(reset_after):
     """A continuous frame that runs long at its tenth step, with a decoder soft reset some cycles after that
     step's head entry (None for no reset). Returns the DEC_LONG count and the frame's record status."""
@@ -210,6 +202,7 @@ def long_frame_run(reset_after):
     dec.push(pm.Descriptor(1, 10, 0, 0, 0, 0x50, code, True, 0, cfg.num_proc, 1))
     for index, (data, user, last) in enumerate(beats):
         dec.llr(10 + index, data, user, last)
+    dec.advance(float("inf"))
     frame = dec.frames[0]
     entry = frame.steps[-1].slot + pm.HEAD
     if reset_after is not None:
@@ -231,11 +224,181 @@ def test_counter_points():
     check(count == 0 and status & pm.ST_ABORTED, f"reset before head entry: DEC_LONG {count}, status {status:03x}")
 
 
+# PINNED COMPARISON SLOTS
+def llr_beat(lanes, halves, partial=False):
+    """Zero LLRs with the given halves: (sof, eof, tag) each."""
+    user = int(partial)
+    for h, (sof, eof, tag) in enumerate(halves):
+        user |= sof << (1 + h) | eof << (3 + h) | (tag if sof else 0) << (7 + 16 * h)
+    return 0, user, int(any(eof for _, eof, _ in halves))
+
+
+def decoder(descriptors, beats, cuts=(), known=float("inf"), rate=0):
+    """A decoder path fed with (tag, push edge, length) descriptors and (cycle, halves) beats."""
+    cfg, code = load("m32_default_s1", 32, lanes=1)
+    cfg = pm.Config.default(lanes=1, m_max=32, t_max=16, num_proc=2)
+    dec = pm.DecoderPath(cfg)
+    dec.planned_cuts = sorted(cuts)
+    fresh = True
+    for tag, push, length in descriptors:
+        dec.push(pm.Descriptor(1, length, 0, rate, 0, tag, code, fresh, push, 2, 1))
+        fresh = False
+    for cycle, halves in beats:
+        dec.llr(cycle, *llr_beat(1, halves, partial=len(halves) == 1))
+    dec.advance(known)
+    return cfg, dec
+
+
+def one_step(tag):
+    return [(1, 0, tag), (0, 1, 0)]
+
+
+def test_comparison_slots():
+    # A push at edge e takes part in the comparisons of slot e + 4 on. F (tag 21) is taken at 50 behind the lost
+    # Y (tag 20), whose comparison runs in slot 50, so D is compared in slot 51.
+    for push, binds in ((47, True), (48, False)):
+        _, dec = decoder([(20, 0, 1), (21, push, 1)], [(50, one_step(21))])
+        lost = dec.records[0]
+        check(lost.status & pm.ST_LOST and lost.done_cycle == 51,
+              f"push at {push}: Y completes as lost in slot 51, got status {lost.status:03x} at {lost.done_cycle}")
+        if binds:
+            frame = dec.frames[0] if dec.frames else None
+            check(frame is not None and frame.steps[0].slot == 52,
+                  f"push at {push}: F binds to D with its first step in slot 52, got "
+                  f"{frame.steps[0].slot if frame else 'no bind'}")
+        else:
+            check(not dec.frames and len(dec.queue) == 1 and len(dec.nodesc) == 1,
+                  f"push at {push}: D is not seen in slot 51, so F has no descriptor and D stays queued "
+                  f"(frames {len(dec.frames)}, queued {len(dec.queue)}, dropped beats {len(dec.nodesc)})")
+
+    # Two lost descriptors ahead of A: comparisons in slots 50 to 52, A bound in 53. B, taken at 51, is
+    # compared in max(51, 53 + 1) and binds in 55.
+    _, dec = decoder([(10, 0, 1), (11, 0, 1), (12, 0, 1), (13, 0, 1)], [(50, one_step(12)), (51, one_step(13))])
+    done = [record.done_cycle for record in dec.records[:2]]
+    slots = [frame.steps[0].slot for frame in dec.frames]
+    check(done == [51, 52] and slots == [53, 55], f"lost takes in {done} (51, 52), first steps in {slots} (53, 55)")
+    check(dec.frames[1].steps[0].slot - dec.frames[1].steps[0].nominal == 3,
+          f"B waits 3 slots, got {dec.frames[1].steps[0].slot - dec.frames[1].steps[0].nominal}")
+
+    # A first step of one half in half 0 after an idle input comes after its comparison, in slot c + 1.
+    _, dec = decoder([(5, 0, 2)], [(50, [(1, 0, 5), (0, 0, 0)]), (51, [(0, 1, 0)])], rate=1)
+    step = dec.frames[0].steps[0]
+    check((step.nominal, step.slot) == (50, 51), f"one-half first step: nominal and slot {step.nominal}, {step.slot}, "
+          "expected 50, 51")
+
+    # Comparisons wait for the pushes their slots can see.
+    _, dec = decoder([(20, 0, 1), (21, 47, 1)], [(50, one_step(21))], known=46)
+    check(not dec.frames and dec.inbox, "a comparison of slot 51 is decided before the pushes up to edge 47 are known")
+    dec.advance(47)
+    check(len(dec.frames) == 1 and not dec.inbox, "the comparison of slot 51 is not decided once edge 47 is known")
+
+
+# COUNTS ACROSS A DECODER SOFT RESET
+class Harness:
+    """What DecoderPath.finish needs of the trace checker."""
+
+    def __init__(self, cfg, dec):
+        self.regs = pm.Registers(cfg, [pm.EncoderPath(cfg), dec])
+        self.dstall = set()
+        self.totals = [0] * pm.NUM_CNT
+
+
+def nodesc_counts(descriptors, beats, reset):
+    """NO_DESC window (low, high) at a late read, with a decoder soft reset in `reset`, and the path."""
+    cfg, dec = decoder(descriptors, beats, cuts=[reset], known=reset - 1)
+    dec.soft_reset(reset)
+    harness = Harness(cfg, dec)
+    dec.finish(harness)
+    return harness.regs.counters[pm.CNT_NO_DESC].window(reset + 1000, 2), dec
+
+
+def test_reset_counts():
+    width = pm.COUNT_WINDOW
+
+    # Ten beats of a frame with no descriptor, each discarded on arrival in 100 to 109
+    beats = [(100, [(1, 0, 7), (0, 0, 0)])] + [(100 + k, [(0, 0, 0), (0, int(k == 9), 0)]) for k in range(1, 10)]
+    for reset, expected in ((110 + width + 1, (10, 10)), (105 + width, (5, 10)), (110, (0, 10)),
+                            (105, (0, 5)), (103 + width, (3, 10))):
+        window, _ = nodesc_counts([], [b for b in beats if b[0] < reset], reset)
+        check(window == expected, f"NO_DESC with a reset at {reset}: {window}, expected {expected}")
+
+    # F (tag 10) behind three lost descriptors, taken at 100: comparisons in 100 to 103, so its two beats are
+    # held through 103 and discarded in 104.
+    lost = [(1, 0, 1), (2, 0, 1), (3, 0, 1)]
+    beats = [(100, [(1, 0, 10), (0, 0, 0)]), (101, [(0, 0, 0), (0, 1, 0)])]
+    for reset, expected in ((104, (0, 0)), (105, (0, 2)), (104 + width, (0, 2)), (105 + width, (2, 2))):
+        window, dec = nodesc_counts(lost, beats, reset)
+        check(window == expected, f"NO_DESC behind lost takes with a reset at {reset}: {window}, expected {expected}")
+        check(all(record.status & pm.ST_LOST for record in dec.records),
+              f"reset at {reset}: the lost completions in 101 to 103 are kept")
+
+    # A reset in slot 102 keeps the lost completions of slots 101 and 102 and aborts the third descriptor.
+    _, dec = nodesc_counts(lost, beats, 102)
+    status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
+    check(status == [pm.ST_LOST, pm.ST_LOST, pm.ST_ABORTED], f"reset at 102: lost, lost, aborted, got {status}")
+
+
+# ENCODER RECORDS AT A SOFT RESET
+def test_encoder_reset():
+    """Beat b ends P in half 0 and Q in half 1. P completes at b + 1 and Q at b + 2."""
+    cfg, code = load("m32_default_s1", 32, lanes=1)
+    for reset, kept in ((100, []), (101, ["P"]), (102, ["P", "Q"])):
+        enc = pm.EncoderPath(cfg)
+        records = {name: enc.push(pm.Descriptor(0, 1, 0, 0, 1, tag, code, True, 0)) for name, tag in (("P", 1), ("Q", 2))}
+        enc.half_taken(100, pm.Half(0, eof=1, record=records["P"]))
+        enc.half_taken(100, pm.Half(0, eof=1, record=records["Q"]), second=True)
+        enc.release(reset - 1)
+        enc.soft_reset(reset)
+        got = [name for name, record in records.items() if not record.status & pm.ST_ABORTED]
+        frames = sum(1 for event in enc.events if event[1] == pm.CNT_ENC_FRAMES)
+        check(got == kept and frames == 2, f"encoder reset at {reset}: kept {got}, expected {kept}, "
+              f"{frames} ENC_FRAMES events")
+
+
+# DECODER TAG ORDER
+def test_tag_order():
+    cfg = pm.Config.default(lanes=1, m_max=32, t_max=16)
+    regs = pm.Registers(cfg, [pm.EncoderPath(cfg), pm.DecoderPath(cfg)])
+    regs.slot_valid[0] = 1
+    cycle = 10
+
+    def push(tag):
+        nonlocal cycle
+        cycle += 10
+        regs.write(cycle, pm.DEC_DESC_LEN, 5)
+        return regs.write(cycle, pm.DEC_DESC_PUSH, tag << 16)
+
+    def soft_reset():
+        nonlocal cycle
+        cycle += 10
+        regs.write(cycle, pm.CTRL, 2)
+        regs.write(cycle + 1, pm.CTRL, 0)
+
+    steps = [(100, pm.OKAY), (50, pm.SLVERR), (100, pm.SLVERR), (101, pm.OKAY), (101 + 0x7FFF, pm.OKAY),
+             (101 + 0x7FFF + 0x8000, pm.SLVERR), (101 + 0x7FFF, pm.SLVERR), (101 + 0x7FFF + 0x7FFF, pm.OKAY)]
+    for tag, expected in steps:
+        tag &= 0xFFFF
+        got = push(tag)
+        check(got == expected, f"decoder push of tag {tag:04x}: response {got}, expected {expected}")
+    soft_reset()
+    check(push(3) == pm.OKAY, "the first push after a decoder soft reset takes any tag")
+    check(push(2) == pm.SLVERR, "a push behind the first after a soft reset is refused")
+    refused, _ = regs.counters[pm.CNT_DESC_REFUSED].window(cycle + 100, 0)
+    check(refused == 5, f"DESC_REFUSED {refused}, expected 5")
+    regs.reset(cycle + 5)
+    regs.slot_valid[0] = 1
+    check(push(1) == pm.OKAY, "the first push after rst_n takes any tag")
+    enc_tags = [0x10, 0x05]
+    regs.write(cycle + 1, pm.ENC_DESC_LEN, 5)
+    got = [regs.write(cycle + 2 + k, pm.ENC_DESC_PUSH, tag << 16) for k, tag in enumerate(enc_tags)]
+    check(got == [pm.OKAY, pm.OKAY], f"encoder pushes take any tag order, got {got}")
+
+
 # TIMING CONSTANTS
 def test_timing_constants():
     """The package must carry the specification's timing constants."""
     for name, value in pm.SPEC_TIMING.items():
-        if name in ("P", "OPEN_AFTER"):
+        if name in ("P", "OPEN_AFTER", "W"):
             continue
         check(pm.CONSTS.get(name) == value, f"pfc_pkg {name} = {pm.CONSTS.get(name)}, specification {value}")
 
@@ -293,6 +456,10 @@ if __name__ == "__main__":
     test_clean_chains()
     test_zero_llrs()
     test_counter_points()
+    test_comparison_slots()
+    test_reset_counts()
+    test_encoder_reset()
+    test_tag_order()
     test_timing_constants()
     test_termination(set(args.groups.split(",")), args.jobs)
     print("FAIL test_model (%d)" % len(failures) if failures else "PASS test_model")
