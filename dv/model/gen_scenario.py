@@ -416,6 +416,7 @@ def model_path(sc, stream, beats):
         dec.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
                                sc.slot_code[frame["slot"]], fresh, 0, cfg.num_proc, 1))
         fresh = bool(frame["term"])
+    dec.advance(float("inf"))
     starts = {}
     peak = [0, 0]
     cycle = -1
@@ -428,13 +429,26 @@ def model_path(sc, stream, beats):
     return dec, peak
 
 
+def model_counts(dec):
+    """Counter events of a dry run, overruns included."""
+    counts = {}
+    for _, counter, amount in dec.events:
+        counts[counter] = counts.get(counter, 0) + amount
+    if dec.overruns:
+        counts[pm.CNT_OVERRUN] = counts.get(pm.CNT_OVERRUN, 0) + len(dec.overruns)
+    return counts
+
+
+def nodesc_discards(dec):
+    """(taken, discard) of every beat dropped for want of a descriptor, with the discard the slot rule gives."""
+    return [(cycle, pm.DecoderPath.discard(cycle, holders)) for cycle, holders in dec.nodesc]
+
+
 def preview(sc, stream, beats):
     """Decoder model fed with the stream alone, to confirm that a scenario hits what it aims at."""
     dec, _ = model_path(sc, stream, beats)
     dec.decide()
-    counts = {}
-    for when, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     if dec.nodesc:
         counts[pm.CNT_NO_DESC] = len(dec.nodesc)
     if dec.gaps:
@@ -1646,9 +1660,7 @@ def dec_stale_lost(cfg, seed, name):
     beats = stream.write(noisy(sc, 0.6), start)
     dec, _ = model_path(sc, stream, beats)
     bound = {frame.desc.tag: frame for frame in dec.frames}
-    counts = {}
-    for _, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     assert counts.get(pm.CNT_DEC_LOST) == 18 and not counts.get(pm.CNT_OVERRUN), counts
     assert not dec.gaps, [step.frame.desc.tag for step in dec.gaps]
     waits = []
@@ -1750,16 +1762,14 @@ def dec_stale_burst(cfg, seed, name):
         groups = stale_burst_groups(sc, chain)
         dec, _ = trial_model(sc, groups, pause)
         frames = [frame for group in groups for frame in group]
-        if not any(counter == pm.CNT_OVERRUN for _, counter, _ in dec.events) and stale_joins(frames, dec)[0] >= 4:
+        if not dec.overruns and stale_joins(frames, dec)[0] >= 4:
             break
 
     stream = LlrStream(sc)
     start = add_groups(sc, stream, groups, pause)
     beats = stream.write(noisy(sc, 0.6), start)
     dec, _ = model_path(sc, stream, beats)
-    counts = {}
-    for _, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     lost = sum(1 for frame in stream.frames if frame.get("fate") == "lost")
     dropped = sum(1 for frame in stream.frames if frame.get("fate") == "nodesc")
     assert counts.get(pm.CNT_DEC_LOST) == lost and lost >= 6 and dropped >= 15, (counts, lost, dropped)
@@ -1822,7 +1832,7 @@ def dec_half_frames(cfg, seed, name):
             chain = dict(state[2])
             group = half_frame_group(sc, lost, chain, length)
             dec, peak = trial_model(sc, [group], 0)
-            if peak[0] < cfg.llr_buf_depth and not any(counter == pm.CNT_OVERRUN for _, counter, _ in dec.events):
+            if peak[0] < cfg.llr_buf_depth and not dec.overruns:
                 break
         groups.append(group)
     groups[-1][-1]["term"] = 1
@@ -1831,9 +1841,7 @@ def dec_half_frames(cfg, seed, name):
     start = add_groups(sc, stream, groups, cfg.dec_latency + GROUP_PAUSE)
     beats = stream.write(noisy(sc, 0.6), start)
     dec, (_, peak) = model_path(sc, stream, beats)
-    counts = {}
-    for _, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     lost = sum(1 for frame in stream.frames if frame.get("fate") == "lost")
     sent = [frame for frame in stream.frames if frame.get("fate") not in ("lost", "nodesc")]
     bound = {frame.desc.tag for frame in dec.frames}
@@ -1923,9 +1931,7 @@ def dec_stale_repeat(cfg, seed, name):
     start = add_groups(sc, stream, groups, cfg.dec_latency + GROUP_PAUSE)
     beats = stream.write(noisy(sc, 0.6), start)
     dec, _ = model_path(sc, stream, beats)
-    counts = {}
-    for _, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     bound = {frame.desc.tag: frame for frame in dec.frames}
     sent = [frame for frame in stream.frames if frame.get("fate") != "nodesc"]
     stale = [frame for frame in stream.frames if frame.get("fate") == "nodesc"]
@@ -1979,9 +1985,7 @@ def held_model(sc, stream, beats, first):
     """Model of one trial's beats, the first taken in cycle `first`. The soft reset before the trial leaves the
     input as a fresh model finds it, and the descriptors are pushed long before the first beat."""
     dec, _ = model_path(sc, stream, [(first,) + tuple(beats[0][1:])] + beats[1:])
-    counts = {}
-    for _, counter, amount in dec.events:
-        counts[counter] = counts.get(counter, 0) + amount
+    counts = model_counts(dec)
     assert dec.nodesc and not counts.get(pm.CNT_OVERRUN), (sc.name, counts)
     return dec
 
@@ -2025,7 +2029,7 @@ def nodesc_held(sc, line, state, build, offsets, anchor):
         dec = held_model(sc, stream, sc.llr[-len(cycles):], cycles[0])
         base = anchor(dec)
         sc.comment(f"reset {offset} cycles after {base}, the first dropped beat at {dec.nodesc[0][0]}, "
-                   f"decided at {dec.nodesc[0][1]}")
+                   f"decided at {decided(dec)}")
         soft_reset_at(sc, base + offset)
 
 
@@ -2038,7 +2042,7 @@ def around(sc, build):
 
 def decided(dec):
     """Cycle in which the input decides on the first beat with no descriptor."""
-    return dec.nodesc[0][1]
+    return nodesc_discards(dec)[0][1]
 
 
 def dropped(dec):
@@ -2209,7 +2213,7 @@ def cut_keep(code, rate, step):
 
 
 def nodesc_beats(dec):
-    return ", ".join(f"{cycle}/{when}" for cycle, when in dec.nodesc)
+    return ", ".join(f"{cycle}/{when}" for cycle, when in nodesc_discards(dec))
 
 
 def nodesc_trials(sc, line, state, build, offsets, anchor, reset=soft_reset_at):
@@ -2360,7 +2364,7 @@ def held_run(sc, line, state):
         build = make(length, rate, pause, burst)
         dec = dry_model(sc, build({"tag": 0}))
         base = run_start(dec)
-        offsets = range(-1, dec.nodesc[-1][1] - base + 5)
+        offsets = range(-1, nodesc_discards(dec)[-1][1] - base + 5)
         if kind == "lost":
             # The slot of a lost take has a lower bound only, so every reset comes after the latest completion
             # the model allows for the lost descriptor.
@@ -2429,7 +2433,7 @@ def overrun_drops(sc, frames):
     for gap, *_ in beats:
         cycle += 1 + gap
         cycles.append(cycle)
-    drops = [when - cycles[0] for when, counter, _ in dec.events if counter == pm.CNT_OVERRUN]
+    drops = [when - cycles[0] for when in dec.overruns]
     return [cycle - cycles[0] for cycle in cycles], drops
 
 
