@@ -1464,19 +1464,61 @@ class DecoderPath:
         return True
 
     def _flush_inbox(self):
-        """At a reset, the beats not yet decided are held to the end, and only overruns are decided."""
+        """At a reset, decide the beats still waiting as the rule would have without the reset.
+
+        A frame start whose comparison falls in or after the reset can still have a beat discarded before the
+        reset by the buffer rule, when the previous bind took the slot of its beat's cycle. Its first comparison
+        is made as it would have been, and its beats count as dropped when it finds no descriptor. A lost
+        descriptor or a bind would have held the beats into the reset, so they and every later beat are held.
+        """
+        held = False
+        nodesc = False
+        compare = self.compare
+        if compare is not None:
+            held = compare["lost"] > 0 or self._would_bind(compare["tag"], compare["slot"])
+            compare["hold"].slot = None if held else -1
+            nodesc = not held
+        first = compare["slot"] if compare is not None else None
         for beat in self.inbox:
+            user = beat.user
             if not beat.started:
-                beat.discarded = self.overrun_drop and not any(beat.user["sof"][:beat.count])
+                beat.started = True
+                beat.discarded = self.overrun_drop and not any(user["sof"][:beat.count])
                 if self._held(beat.cycle) >= self.cfg.llr_buf_depth and not beat.discarded:
                     self.overruns.append(beat.cycle)
                     self.overrun_drop = True
+                    nodesc = False
                     continue
-                if any(beat.user["sof"][:beat.count]):
+            else:
+                self._held(beat.cycle)
+            for h in range(beat.half, beat.count):
+                if user["sof"][h] and not (compare is not None and beat is self.inbox[0] and h == beat.half):
                     self.overrun_drop = False
+                    if not held:
+                        slot = max(beat.cycle, first if first is not None else self._compare_floor(beat.cycle))
+                        first = slot
+                        held = self._would_bind(user["tag"][h], slot)
+                        nodesc = not held
+                        if held:
+                            beat.carried.append(Hold())
+                if nodesc:
+                    beat.dropped = True
+            if beat.dropped:
+                self.nodesc.append((beat.cycle, [holder for _, ahead in self.held for holder in ahead] + beat.carried))
+            if held and not any(isinstance(holder, Hold) and holder.slot is None for holder in beat.carried):
+                beat.carried.append(Hold())
             if not beat.discarded:
-                self.held.append((beat.cycle, beat.carried + [Hold()]))
+                self.held.append((beat.cycle, beat.carried))
         self.inbox = []
+        self.compare = None
+
+    def _compare_floor(self, cycle):
+        return cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
+
+    def _would_bind(self, tag, slot):
+        """A comparison in `slot` finds a match or a lost descriptor, either of which holds the beats."""
+        head = self.queue[0] if self.queue and self.queue[0].desc.push_cycle + OPEN_AFTER <= slot else None
+        return head is not None and (tag - head.desc.tag) & 0xFFFF < 0x8000
 
     def decoded(self, cycle, tdata, tuser, tlast):
         self.beats.append((cycle, tdata, tuser, tlast))

@@ -332,6 +332,12 @@ def test_reset_counts():
         check(all(record.status & pm.ST_LOST for record in dec.records),
               f"reset at {reset}: the lost completions in 101 to 103 are kept")
 
+    # P binds in slot 50, so F, taken at 50 with no descriptor, is compared in 51. Its beat leaves the buffer
+    # on arrival, so a reset in 51 that cuts the comparison still lets it count once or not at all.
+    for reset in (51, 52):
+        window, _ = nodesc_counts([(5, 0, 1)], [(49, one_step(5)), (50, one_step(9))], reset)
+        check(window == (0, 1), f"NO_DESC of a frame start compared in 51, reset at {reset}: {window}, expected (0, 1)")
+
     # A reset in slot 102 keeps the lost completions of slots 101 and 102 and aborts the third descriptor.
     _, dec = nodesc_counts(lost, beats, 102)
     status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
@@ -401,6 +407,19 @@ def test_timing_constants():
         if name in ("P", "OPEN_AFTER", "W"):
             continue
         check(pm.CONSTS.get(name) == value, f"pfc_pkg {name} = {pm.CONSTS.get(name)}, specification {value}")
+
+    # A sentence the model reads or follows that goes missing stops the model
+    import tempfile
+    text = Path(pm.SPEC_PATH).read_text()
+    for sentence in ("The window W is", "F's first comparison runs in slot", "is open for the comparisons of slot"):
+        with tempfile.NamedTemporaryFile("w", suffix=".rst") as spec:
+            spec.write(text.replace(sentence, "The rule is"))
+            spec.flush()
+            try:
+                pm.read_spec_timing(spec.name)
+                check(False, f"a specification without \"{sentence}\" is read without an error")
+            except SystemExit:
+                pass
 
 
 # TERMINATION AGAINST GALOIS
