@@ -413,7 +413,7 @@ def test_timing_constants():
     text = Path(pm.SPEC_PATH).read_text()
     for sentence in ("The window W is", "F's first comparison runs in slot", "is open for the comparisons of slot"):
         with tempfile.NamedTemporaryFile("w", suffix=".rst") as spec:
-            spec.write(text.replace(sentence, "The rule is"))
+            spec.write(re.sub(r"\s+".join(map(re.escape, sentence.split())), "The rule is", text))
             spec.flush()
             try:
                 pm.read_spec_timing(spec.name)
