@@ -1171,8 +1171,8 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
-        # Comparisons run up to the slot before the reset, so every lost completion so far is kept. A record
-        # completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
+        # Comparisons take effect up to the slot before the reset, so every lost completion so far is kept. A
+        # record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
         self._flush_inbox()
         for record in self.records:
             if record.status & ST_LOST:
@@ -1254,9 +1254,13 @@ class DecoderPath:
             self.inbox.pop(0)
 
     def _can_compare(self, slot, taken):
-        """The comparison of `slot` sees every push it can see and runs before the next reset."""
+        """The comparison of `slot` sees every push it can see, and its result takes effect before the next reset.
+
+        The input takes nothing in a cycle in which DEC_SRST reads 1, as the output FIFO writes nothing then, so a
+        lost completion due in the reset's first cycle does not happen and the descriptor is aborted.
+        """
         cut = next((r for r in self.planned_cuts if r > taken), None)
-        return slot - OPEN_AFTER <= self.known and (cut is None or slot < cut)
+        return slot - OPEN_AFTER <= self.known and (cut is None or slot + 1 < cut)
 
     def _start_compare(self, cycle, tag, beat):
         hold = Hold()
@@ -1285,7 +1289,6 @@ class DecoderPath:
             taken = slot + 1
             head.status = ST_LOST | (head.status & ST_TERMINATED)
             head.done_cycle = taken
-            head.done_late = taken + D_RX + 4
             self.desc_slot = taken
             self.last_bind = taken
             self.taken.append((head, taken, None))

@@ -338,10 +338,10 @@ def test_reset_counts():
         window, _ = nodesc_counts([(5, 0, 1)], [(49, one_step(5)), (50, one_step(9))], reset)
         check(window == (0, 1), f"NO_DESC of a frame start compared in 51, reset at {reset}: {window}, expected (0, 1)")
 
-    # A reset in slot 102 keeps the lost completions of slots 101 and 102 and aborts the third descriptor.
+    # A reset in 102 keeps the lost completion of slot 101. The one due in 102 does not happen.
     _, dec = nodesc_counts(lost, beats, 102)
     status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
-    check(status == [pm.ST_LOST, pm.ST_LOST, pm.ST_ABORTED], f"reset at 102: lost, lost, aborted, got {status}")
+    check(status == [pm.ST_LOST, pm.ST_ABORTED, pm.ST_ABORTED], f"reset at 102: lost, aborted, aborted, got {status}")
 
 
 # ENCODER RECORDS AT A SOFT RESET
