@@ -407,3 +407,86 @@ yet, and their tests run against the window design that remains.
        cone check of ``make elab`` that no bit of the code parameters
        (period and puncture patterns) reaches the consume count, the next
        window or the takes
+
+Release review of the LLR input
+-------------------------------
+
+A review read the plan for the last LLR-input changes before release (the
+count window at a decoder soft reset, pinned comparison slots, stale runs,
+tag order and the split of the decoder core for layout). It also checked
+and held three points: the lookahead on the arrival-stage beat is in time
+for a lost take in slot c, OVERRUN at a take lies inside the window, and a
+second soft reset shortly after the first opens no new case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-28
+     - A waiting frame start's comparisons had only a lower bound on their
+       slot. Frame A's last 8 steps are held in slots c+1 to c+8, frame F
+       (tag 21) starts in the beat taken at c, the queue holds only the
+       lost Y (tag 20) and F's descriptor D is pushed at edge c+1.
+       Comparing at c drops F for want of a descriptor, and comparing in
+       the slot before F's first step binds F to D.
+     - major
+     - Every comparison has a slot of its own. The first runs in
+       max(c, t + 1) with t the slot of the last take, the next ones in
+       consecutive slots, and the result takes effect in the next slot. A
+       pushed descriptor takes part from the comparison of slot e + 4.
+     - tb_pfc_rmrx and a top scenario with the push at every edge from
+       c - 2 to c + 10 against a held backlog, checked by the model
+   * - DR-29
+     - A count window equal to the pipeline depth. Six lost descriptors
+       are queued and frame F, which has none, reaches an idle input at
+       c. The input learns that F has none only after six lost takes, so
+       a reset at c+5 makes the model demand NO_DESC beats that the input
+       has flushed.
+     - major
+     - The window W covers the input's whole lag from the discard that
+       the rule gives, lost takes included, and the specification states
+       it once.
+     - top scenario with a decoder soft reset at every offset up to W + 2
+       after a frame start with no descriptor, behind 1, 4 and
+       dec_desc_depth lost descriptors, with counts between the model's
+       bounds inside the window and exact outside it
+   * - DR-30
+     - An encoder soft reset worded as for the decoder. Coded beat b ends
+       frame P in half 0 and holds all of a one-half frame Q in half 1, P
+       completes at b+1 and Q at b+2, and ENC_SRST first reads 1 at b+1.
+       The decoder wording never meets two records ending in one beat, so
+       Q is both kept and aborted.
+     - minor
+     - The encoder rule is stated by completion cycle. A record that
+       completes in the reset's first cycle or earlier is kept, so Q is
+       aborted.
+     - top scenario with the reset at b, b+1 and b+2 for that beat,
+       records checked by the model
+   * - DR-31
+     - Tags that do not increase. The queue holds Y = 100 then Z = 50,
+       and the buffer holds frames P (100), S (40) and G (50) during a
+       backlog. G's stale flag was latched while Y was the head, so the
+       stale-run skip drops G, which had a descriptor, and Z completes as
+       lost.
+     - minor
+     - pfc_sched refuses a decoder push whose tag is not 1 to 32767 ahead
+       of the previous accepted one, and counts it in DESC_REFUSED.
+     - tb_pfc_sched and a top test with refused out-of-order pushes and
+       the traffic behind them, checked by the model
+   * - DR-32
+     - The processor link between split layout blocks. The DM-store read
+       address runs from a processor's input link straight to a macro
+       pin, driven by the previous block's output flops. Each block
+       passes against its port budgets, and neither run sees the wire
+       between them or the difference in clock insertion delay between a
+       macro-heavy block and the head block.
+     - minor
+     - If the decoder core is split for layout, the link is timed across
+       the two routed blocks.
+     - ``make pnr`` of both blocks and the link check that the README
+       names
