@@ -515,7 +515,9 @@ whose step a soft reset flushes before that cycle is not counted.
 NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
 discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
-the first cycle in which "Step slots" no longer has the buffer hold it. The
+the first cycle in which "Step slots" no longer has the buffer hold it (for
+a frame with no descriptor, no earlier than the slot after its frame
+start's last comparison). The
 input can reach a discard up to W cycles after the cycle that the rule
 gives, and never before it. The window W is 24 cycles at every build.
 
@@ -546,7 +548,7 @@ descriptor push and slot write                    cannot meet: both are AXI
                                                   writes and are serialized
 decoder descriptor push and an LLR frame start    the descriptor takes part
                                                   in the comparisons of slot
-                                                  e + 4 and later, with e
+                                                  e + 3 and later, with e
                                                   the edge of its push
 ================================================  ===========================
 
@@ -580,9 +582,9 @@ the oldest open decoder descriptor, Y:
   are dropped up to the next frame start and NO_DESC counts them.
 
 A descriptor whose push takes effect at edge e is open for the comparisons
-of slot e + 4 and later. The comparison of slot j is the one that runs in
-slot j and whose result takes effect in slot j + 1 ("Step slots" pins these
-slots). A comparison of an earlier slot does not see the descriptor.
+of slot e + 3 and later. The comparison of slot j is the one that runs in
+slot j and acts in slot j + 1 ("Step slots" pins these slots). A comparison
+of an earlier slot does not see the descriptor.
 
 A bound frame is expected to hold its information steps plus tau tail steps
 when terminated. If ``eof`` or a new ``sof`` comes first, the frame ends at
@@ -659,22 +661,23 @@ after that cycle.
 
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
-slot is c or later. After a dropped beat, beats without a frame start are
+slot is c or later, or the frame start of a frame whose last comparison
+runs in slot c or later. After a dropped beat, beats without a frame start are
 discarded, never held and never counted as OVERRUN. Any other beat that
 arrives while the buffer holds llr_buf_depth beats is dropped and counted as
 OVERRUN.
 
 The head interface shows the oldest open descriptor and the one behind it.
 Frame starts are compared with them in the order in which they are taken,
-and every comparison has a slot of its own, whatever the buffer holds ahead
-of the frame start. Let frame start F be taken in cycle c, and let t be the
-slot of the last take (a bind or a lost completion) before it, with no t
-after a reset. F's first comparison runs in slot max(c, t + 1). A
-comparison in slot i that finds the head lost completes that descriptor in
-slot i + 1, and F's next comparison runs in slot i + 1 against the next
-descriptor. The comparison that finds a match or no descriptor is F's last,
-and its result takes effect in the next slot. This adds four rules to the
-slot rule:
+and the comparisons of one frame start run in consecutive slots, one per
+slot, whatever the buffer holds ahead of the frame start. A comparison that
+runs in slot i acts in slot i + 1. Let frame start F be taken in cycle c,
+and let t be the slot of the last take (a bind or a lost completion) made
+for an earlier frame start, with no t after a reset. F's first comparison
+runs in slot max(c - 1, t). A comparison that finds the head lost completes
+that descriptor in the next slot, and F's next comparison runs in that slot
+against the next descriptor. The comparison that finds a match or no
+descriptor is F's last. This adds four rules to the slot rule:
 
 - A frame is bound in the slot of its first step, which comes after its
   last comparison. Lost descriptors can therefore hold the frame's first
