@@ -662,7 +662,7 @@ after that cycle.
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
 slot is c or later, or the frame start of a frame whose last comparison
-runs in slot c or later. After a dropped beat, beats without a frame start are
+acts in slot c or later. After a dropped beat, beats without a frame start are
 discarded, never held and never counted as OVERRUN. Any other beat that
 arrives while the buffer holds llr_buf_depth beats is dropped and counted as
 OVERRUN.
