@@ -102,6 +102,12 @@ module pfc_sched #(
   logic [1:0] chain_open;  // last accepted descriptor of the path was continuous
   logic [1:0] chain_slot;
 
+  // DECODER TAG ORDER
+  logic dec_tag_known;  // a decoder descriptor was accepted since the last reset
+  logic [pfc_pkg::TAG_W-1:0] dec_tag_last;
+  logic [pfc_pkg::TAG_W-1:0] dec_tag_ahead;
+  logic tag_ok;
+
   logic path_srst;
   logic path_desc_full;
   logic path_cmpl_full;
@@ -151,8 +157,14 @@ module pfc_sched #(
   assign path_cmpl_full = desc_push_path ? dec_cmpl_full : enc_cmpl_full;
   assign chain_ok = !chain_open[desc_push_path] || (chain_slot[desc_push_path] == desc_push.slot);
 
+  // A decoder tag must be 1 to 32767 ahead of the last accepted one, modulo 2^16. The frame-start
+  // store of the LLR input relies on this order for its stale flags.
+  assign dec_tag_ahead = desc_push.tag - dec_tag_last;
+  assign tag_ok = !desc_push_path || !dec_tag_known ||
+      (dec_tag_ahead != '0 && !dec_tag_ahead[pfc_pkg::TAG_W-1]);
+
   assign desc_push_ok = !path_srst && !path_desc_full && !path_cmpl_full &&
-      slot_valid[desc_push.slot] && chain_ok && (desc_push.length != '0);
+      slot_valid[desc_push.slot] && chain_ok && (desc_push.length != '0) && tag_ok;
 
   assign push_enc = desc_push_valid && desc_push_ok && !desc_push_path;
   assign push_dec = desc_push_valid && desc_push_ok && desc_push_path;
@@ -172,6 +184,18 @@ module pfc_sched #(
           chain_slot[path] <= desc_push.slot;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_tag_known <= 1'b0;
+      dec_tag_last  <= '0;
+    end else if (dec_srst) begin
+      dec_tag_known <= 1'b0;
+    end else if (push_dec) begin
+      dec_tag_known <= 1'b1;
+      dec_tag_last  <= desc_push.tag;
     end
   end
 
@@ -366,6 +390,9 @@ module pfc_sched #(
   a_push_ok_rules :
   assert property (@(posedge clk) disable iff (assert_off)
     desc_push_valid && desc_push_ok |-> slot_valid[desc_push.slot] && desc_push.length != '0);
+  a_dec_tag_order :
+  assert property (@(posedge clk) disable iff (assert_off)
+    push_dec && dec_tag_known |-> dec_tag_ahead != '0 && !dec_tag_ahead[pfc_pkg::TAG_W-1]);
   // A slot named by an accepted descriptor stays locked while the descriptor waits.
   a_push_locks_slot :
   assert property (@(posedge clk) disable iff (assert_off || enc_srst || dec_srst)

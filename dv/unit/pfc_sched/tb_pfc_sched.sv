@@ -262,6 +262,8 @@ module tb_pfc_sched #(
   bit enc_mid_frame;
   int enc_step_next;  // next enc frame the step model expects
   int enc_accept_floor;  // first enc frame accepted after the last soft reset
+  bit dec_tag_known;  // a dec descriptor was accepted since the last reset
+  logic [15:0] dec_tag_last;
   int dec_accept_floor;
   int dec_queue[$];  // dec frames waiting at the head
   int dec_inflight[$];
@@ -316,6 +318,21 @@ module tb_pfc_sched #(
   int full_refusals[2];  // refused while queue full, by path
   int carried_heads;  // decoder heads whose chain values differ from DEC_CFG at the time
   int srst_count;
+  int tag_refusals;  // dec pushes refused for their tag alone
+  int srst_done_kept;  // enc records completed in the first cycle of a soft reset
+  bit enc_srst_first;  // the enc soft reset started in this cycle, its abort waits for the done
+  longint forced_srst_cycle[2] = '{-1, -1};
+  int forced_srst_length[2];
+
+  // DIRECTED PUSHES
+  typedef struct {
+    bit path;
+    desc_t d;
+    bit expect_ok;
+    string what;
+  } directed_push_t;
+
+  directed_push_t directed_pushes[$];
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -345,6 +362,14 @@ module tb_pfc_sched #(
       if (!dec_frames[i].completed && dec_frames[i].d.slot == 1'(slot)) return 1;
     end
     return 0;
+  endfunction
+
+  // Decoder tags follow the previous accepted decoder tag by 1 to 32767, modulo 2^16.
+  function automatic bit tag_in_order(bit path, logic [15:0] tag);
+    int distance;
+    if (!path || !dec_tag_known) return 1;
+    distance = (int'(tag) - int'(dec_tag_last) + 65536) % 65536;
+    return distance >= 1 && distance <= 32767;
   endfunction
 
   // Accepted frames that have not started count against the descriptor queue.
@@ -439,6 +464,14 @@ module tb_pfc_sched #(
     int r;
     d = '0;
     d.tag = 16'($urandom);
+    if (path && dec_tag_known) begin
+      r = $urandom_range(0, 99);
+      if (r < 80) d.tag = dec_tag_last + 16'($urandom_range(1, 4));
+      else if (r < 84) d.tag = dec_tag_last;
+      else if (r < 88) d.tag = dec_tag_last + 16'h8000;
+      else if (r < 92) d.tag = dec_tag_last - 16'($urandom_range(1, 100));
+      else if (r < 95) d.tag = dec_tag_last + 16'h7fff;
+    end
     d.rate = pfc_rate_e'($urandom_range(0, 3));
     d.term = ($urandom_range(0, 99) < 65);
     d.slot = 1'($urandom_range(0, 1));
@@ -606,6 +639,7 @@ module tb_pfc_sched #(
       dec_queue.delete();
       dec_inflight.delete();
       dec_accept_floor = dec_frames.size();
+      dec_tag_known = 0;
     end else begin
       foreach (enc_frames[i]) begin
         if (!enc_frames[i].completed) begin
@@ -719,8 +753,14 @@ module tb_pfc_sched #(
         if (dec_next !== dec_frames[seq].d || dec_next_fresh !== dec_frames[seq].fresh ||
             int'(dec_next_len_mod) != int'(dec_frames[seq].d.length) % dec_frames[seq].period_len)
         begin
-          fail($sformatf("dec next %h fresh %0b mod %0d, expected %h %0b", dec_next, dec_next_fresh,
-                         dec_next_len_mod, dec_frames[seq].d, dec_frames[seq].fresh));
+          fail($sformatf(
+               "dec next %h fresh %0b mod %0d, expected %h %0b",
+               dec_next,
+               dec_next_fresh,
+               dec_next_len_mod,
+               dec_frames[seq].d,
+               dec_frames[seq].fresh
+               ));
         end
       end
     end else if (dec_queue.size() > 1 && srst_left[1] == 0 &&
@@ -738,12 +778,32 @@ module tb_pfc_sched #(
     desc_push_valid = 0;
     cmpl_pop_valid  = 0;
 
-    if ($urandom_range(0, 99) < push_pct) begin
-      path = burst_mode ? 1'b0 : 1'($urandom_range(0, 1));
-      d = random_desc(path);
+    if (directed_pushes.size() != 0 || $urandom_range(0, 99) < push_pct) begin
+      bit other_ok;
+      bit directed;
+      directed_push_t push;
+      directed = directed_pushes.size() != 0;
+      if (directed) begin
+        push = directed_pushes.pop_front();
+        path = push.path;
+        d = push.d;
+      end else begin
+        path = burst_mode ? 1'b0 : 1'($urandom_range(0, 1));
+        d = random_desc(path);
+      end
       full = unstarted(path) == int'(path ? CFG.dec_desc_depth : CFG.enc_desc_depth);
-      exp_ok = srst_left[path] == 0 && !full && reserved(path) < int'(CFG.cmpl_depth) &&
+      other_ok = srst_left[path] == 0 && !full && reserved(path) < int'(CFG.cmpl_depth) &&
           slot_valid[d.slot] && !(chain_open[path] && chain_slot[path] != d.slot) && d.length != 0;
+      exp_ok = other_ok && tag_in_order(path, d.tag);
+      if (other_ok && !exp_ok) tag_refusals++;
+      if (directed && exp_ok != push.expect_ok) begin
+        fail($sformatf(
+             "directed push %s: the model expects ok %0b, the case %0b",
+             push.what,
+             exp_ok,
+             push.expect_ok
+             ));
+      end
       desc_push_valid = 1;
       desc_push_path = path;
       desc_push = d;
@@ -774,6 +834,10 @@ module tb_pfc_sched #(
         end
         chain_open[path] = !d.term;
         chain_slot[path] = d.slot;
+        if (path) begin
+          dec_tag_known = 1;
+          dec_tag_last  = d.tag;
+        end
         if (path) begin
           dec_queue.push_back(dec_frames.size());
           dec_frames.push_back(f);
@@ -853,7 +917,10 @@ module tb_pfc_sched #(
       s_info_tlast = 1'($urandom);
     end
 
-    if (srst_left[0] == 0 && enc_dones.size() != 0 && enc_dones[0].due <= cycle) begin
+    // A record that completes in the first cycle of a soft reset is kept, and the
+    // soft reset aborts every other reserved record.
+    if ((srst_left[0] == 0 || enc_srst_first) && !hold_enc_dones && enc_dones.size() != 0 &&
+        enc_dones[0].due <= cycle) begin
       int seq;
       seq = enc_dones[0].seq;
       enc_dones.pop_front();
@@ -862,6 +929,11 @@ module tb_pfc_sched #(
       enc_frame_term_fail = enc_frames[seq].d.term && ($urandom_range(0, 9) == 0);
       enc_frames[seq].term_fail = enc_frame_term_fail;
       complete_frame(0, seq);
+      if (enc_srst_first) srst_done_kept++;
+    end
+    if (enc_srst_first) begin
+      abort_path(0);
+      enc_srst_first = 0;
     end
   endtask
 
@@ -958,9 +1030,13 @@ module tb_pfc_sched #(
         srst_left[path] = srst_pending[path];
         srst_pending[path] = 0;
         srst_count++;
-        abort_path(1'(path));
+        if (path == 0) enc_srst_first = 1;
+        else abort_path(1);
       end else if (!burst_mode && $urandom_range(0, 1999) == 0) begin
         srst_pending[path] = $urandom_range(1, 4);
+      end
+      if (forced_srst_cycle[path] == cycle + 1) begin
+        srst_pending[path] = forced_srst_length[path];
       end
     end
     // The encoder path registers its TREADY, so it sees its soft reset one cycle ahead.
@@ -1042,12 +1118,15 @@ module tb_pfc_sched #(
   // Info TREADY comes from a register, so the inputs driven in a cycle (info
   // TVALID, the encoder's ready and the soft reset) must not move it.
   logic ready_held;
-  int ready_checks;
+  int   ready_checks;
 
   task automatic check_ready_held();
     if (s_info_tready !== ready_held) begin
-      fail($sformatf("info TREADY moved from %0b to %0b with the inputs of its cycle", ready_held,
-                     s_info_tready));
+      fail($sformatf(
+           "info TREADY moved from %0b to %0b with the inputs of its cycle",
+           ready_held,
+           s_info_tready
+           ));
     end
     ready_checks++;
   endtask
@@ -1071,7 +1150,121 @@ module tb_pfc_sched #(
     sample_encoder_side();
   endtask
 
+  // DIRECTED CASES
+  bit hold_enc_dones;
+
+  function automatic desc_t directed_desc(logic [15:0] tag, int length);
+    desc_t d;
+    d = '0;
+    d.tag = tag;
+    d.term = 1'b1;
+    d.length = LEN_W'(length);
+    return d;
+  endfunction
+
+  task automatic push_directed(bit path, logic [15:0] tag, bit expect_ok, string what);
+    directed_push_t push;
+    push.path = path;
+    push.d = directed_desc(tag, 5);
+    push.expect_ok = expect_ok;
+    push.what = what;
+    directed_pushes.push_back(push);
+    while (directed_pushes.size() != 0) run_cycle();
+  endtask
+
+  // Decoder tag order, with the expected answers worked out from the rule
+  task automatic tag_order_case();
+    int refused_before;
+    refused_before = tag_refusals;
+    push_directed(1, 16'h1234, 1, "first after rst_n");
+    push_directed(1, 16'h1235, 1, "one ahead");
+    push_directed(1, 16'h1235, 0, "equal");
+    push_directed(1, 16'h9235, 0, "32768 ahead");
+    push_directed(1, 16'h1234, 0, "one behind");
+    push_directed(1, 16'h9234, 1, "32767 ahead");
+    push_directed(1, 16'h9224, 0, "16 behind");
+    push_directed(1, 16'h9226, 0, "2 ahead of the refused tag, 14 behind");
+    push_directed(1, 16'h9235, 1, "one ahead after two refusals");
+    push_directed(0, 16'h0000, 1, "encoder, behind");
+    push_directed(0, 16'h0000, 1, "encoder, equal");
+    push_directed(1, 16'hfff0, 1, "28091 ahead");
+    push_directed(1, 16'h0005, 1, "21 ahead across the wrap");
+
+    forced_srst_cycle[1]  = cycle + 3;
+    forced_srst_length[1] = 2;
+    repeat (8) run_cycle();
+    if (srst_left[1] != 0 || dec_queue.size() != 0) fail("decoder soft reset of the tag case");
+    push_directed(1, 16'h0003, 1, "first after a decoder soft reset, behind the old tag");
+    push_directed(1, 16'h0003, 0, "equal after the soft reset");
+    push_directed(1, 16'h0002, 0, "behind after the soft reset");
+    push_directed(1, 16'h0004, 1, "one ahead after the soft reset");
+    if (tag_refusals - refused_before != 7) begin
+      fail($sformatf("tag case: %0d tag refusals, expected 7", tag_refusals - refused_before));
+    end
+    $display("tb_pfc_sched: decoder tag order case passed");
+  endtask
+
+  task automatic wait_encoder_idle();
+    for (int c = 0; c < 2000; c++) begin
+      if (!step_active && enc_step_next >= enc_frames.size() && enc_dones.size() == 0 &&
+          info_list.size() == 0 && enc_host_next >= enc_frames.size()) begin
+        return;
+      end
+      run_cycle();
+    end
+    fail("encoder path not idle before a directed case");
+  endtask
+
+  // Two frames completing in consecutive cycles X and X + 1, as two frames ended
+  // by one coded beat do, with the soft reset first read as 1 in X + offset. A
+  // record is kept when it completes in that cycle or earlier.
+  task automatic enc_srst_case(int offset);
+    int first;
+    longint done_cycle;
+    bit expect_aborted[2];
+    wait_encoder_idle();
+    first = enc_frames.size();
+    hold_enc_dones = 1;
+    for (int frame = 0; frame < 2; frame++) begin
+      directed_push_t push;
+      push.path = 0;
+      push.d = directed_desc(16'(16'h0e00 + 16 * (offset + 1) + frame), 1);
+      push.expect_ok = 1;
+      push.what = "encoder frame of the soft-reset case";
+      directed_pushes.push_back(push);
+    end
+    for (int c = 0; c < 200 && enc_dones.size() < 2; c++) run_cycle();
+    if (enc_dones.size() != 2) fail("soft-reset case: the two frames did not finish their steps");
+
+    done_cycle = cycle + 4;
+    enc_dones[0].due = done_cycle;
+    enc_dones[1].due = done_cycle + 1;
+    forced_srst_cycle[0] = done_cycle + offset;
+    forced_srst_length[0] = 2;
+    hold_enc_dones = 0;
+    repeat (10) run_cycle();
+
+    expect_aborted[0] = offset < 0;
+    expect_aborted[1] = offset < 1;
+    for (int frame = 0; frame < 2; frame++) begin
+      if (!enc_frames[first+frame].completed ||
+          enc_frames[first+frame].aborted != expect_aborted[frame]) begin
+        fail($sformatf(
+             "soft reset at completion %0d: frame %0d aborted %0b, expected %0b",
+             offset,
+             frame,
+             enc_frames[first+frame].aborted,
+             expect_aborted[frame]
+             ));
+      end
+    end
+    // The host checks both records against the model when it pops them.
+    for (int c = 0; c < 2000 && enc_host_next < first + 2; c++) run_cycle();
+    if (enc_host_next < first + 2) fail("soft-reset case: records not popped");
+  endtask
+
   int burst_frames;
+  int burst_first;
   int bubbles;
   bit burst_running;
 
@@ -1119,13 +1312,28 @@ module tb_pfc_sched #(
     repeat (5) @(negedge clk);
     rst_n = 1;
 
+    // Directed cases, with no random pushes, soft resets or decoder takes
+    burst_mode = 1;
+    push_pct = 0;
+    info_pct = 100;
+    ready_pct = 100;
+    head_pct = 0;
+    tag_order_case();
+    for (int offset = -1; offset <= 1; offset++) begin
+      enc_srst_case(offset);
+    end
+    $display(
+        "tb_pfc_sched: encoder soft reset at the completion cycle minus 1, 0 and plus 1 passed");
+
     // Back-to-back burst: descriptors first, then a source and sink that never stall
+    wait_encoder_idle();
     burst_mode = 1;
     push_pct = 100;
     info_pct = 0;
     ready_pct = 100;
     head_pct = 25;
-    for (int c = 0; c < 200 && enc_frames.size() < BURST_FRAMES; c++) begin
+    burst_first = enc_frames.size();
+    for (int c = 0; c < 200 && enc_frames.size() - burst_first < BURST_FRAMES; c++) begin
       run_cycle();
     end
     push_pct = 0;
@@ -1133,8 +1341,8 @@ module tb_pfc_sched #(
     info_pct = 100;
     burst_running = 0;
     bubbles = 0;
-    burst_frames = enc_frames.size();
-    while (enc_step_next < burst_frames) begin
+    burst_frames = enc_frames.size() - burst_first;
+    while (enc_step_next < enc_frames.size()) begin
       run_cycle_sampled();
       if (enc_step_valid) burst_running = 1;
       else if (burst_running) bubbles++;
@@ -1195,12 +1403,15 @@ module tb_pfc_sched #(
            exp_dec_lost
            ));
     end
-    if (full_refusals[0] == 0 || full_refusals[1] == 0 || carried_heads == 0) begin
+    if (full_refusals[0] == 0 || full_refusals[1] == 0 || carried_heads == 0 ||
+        tag_refusals == 0 || srst_done_kept == 0) begin
       fail($sformatf(
-           "coverage: full refusals %0d/%0d, heads with carried settings %0d",
+           "coverage: full refusals %0d/%0d, heads with carried settings %0d, tag refusals %0d, records kept at a soft reset %0d",
            full_refusals[0],
            full_refusals[1],
-           carried_heads
+           carried_heads,
+           tag_refusals,
+           srst_done_kept
            ));
     end
     $display("tb_pfc_sched: %0d/%0d full refusals, %0d head cycles with carried settings",
@@ -1210,6 +1421,9 @@ module tb_pfc_sched #(
         enc_frames.size(), dec_frames.size(), enc_steps_seen, refusals_seen, mod_checked);
     $display("tb_pfc_sched: %0d short, %0d long, %0d lost, %0d aborted, %0d soft resets",
              exp_enc_short, exp_enc_long, exp_dec_lost, aborted_count(), srst_count);
+    $display(
+        "tb_pfc_sched: %0d tag refusals, %0d encoder records completed in a soft reset's first cycle",
+        tag_refusals, srst_done_kept);
     $display("tb_pfc_sched: info TREADY held against its inputs in %0d cycles", ready_checks);
     $display("PASS tb_pfc_sched");
     $finish;
