@@ -225,8 +225,8 @@ module pfc_rmtx #(
     end
   end
 
-  assign push_low = taken_low_eof && !srst;
-  assign push_high = taken_high_eof && !srst;
+  assign push_low = taken_low_eof;
+  assign push_high = taken_high_eof;
   assign pop = (done_count != '0) || push_low || push_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,7 +261,9 @@ module pfc_rmtx #(
     else done_head = taken_high;
   end
 
-  assign enc_frame_done = pop && !srst;
+  // The completion due in the first cycle of a soft reset still goes out, because that record is
+  // kept. No beat is taken in a soft reset, so none is due in its later cycles.
+  assign enc_frame_done = pop;
   assign enc_frame_record = done_head.record;
   assign enc_frame_term_fail = done_head.term_fail;
 
@@ -292,9 +294,12 @@ module pfc_rmtx #(
   else $error("pfc_rmtx: coded beat changed while stalled");
 
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (assert_off)
-      srst |-> !in_ready && !m_coded_tvalid && !enc_frame_done)
+  assert property (@(posedge clk) disable iff (assert_off) srst |-> !in_ready && !m_coded_tvalid)
   else $error("pfc_rmtx: transfer offered in soft reset");
+
+  a_reset_done_first :
+  assert property (@(posedge clk) disable iff (assert_off) srst && $past(srst) |-> !enc_frame_done)
+  else $error("pfc_rmtx: completion after the first cycle of a soft reset");
 
   a_step_per_cycle :
   assert property (@(posedge clk) disable iff (assert_off_srst) m_coded_tready |=> in_ready)

@@ -220,6 +220,8 @@ module tb_pfc_rmtx;
   int count_mrk[2];
   int count_two_ends;
   int resets;
+  int first_cycle_dones;  // completions in the first cycle of a soft reset
+  bit srst_before;  // soft reset in the previous cycle
   bit first_after_reset;
   longint offered_since = -1;
   longint last_take = -10;
@@ -233,8 +235,27 @@ module tb_pfc_rmtx;
     if (cycle > longint'(max_cycles))
       $fatal(1, "tb_pfc_rmtx: seed %0d, watchdog at cycle %0d", seed, cycle);
 
-    if (srst && (in_ready || m_coded_tvalid || enc_frame_done))
+    if (srst && (in_ready || m_coded_tvalid))
       $fatal(1, "tb_pfc_rmtx: seed %0d, transfer offered in soft reset", seed);
+    // A record that completes in the first cycle of a soft reset is kept, and
+    // every later one is aborted without a completion.
+    if (srst && srst_before && enc_frame_done)
+      $fatal(
+          1,
+          "tb_pfc_rmtx: seed %0d, cycle %0d, completion after the first cycle of a soft reset",
+          seed,
+          cycle
+      );
+    if (srst && !srst_before && !enc_frame_done && expected_done.size() != 0 &&
+        cycle == ((expected_done[0].cycle + 1 > last_done + 1) ? expected_done[0].cycle + 1 : last_done + 1))
+      $fatal(
+          1,
+          "tb_pfc_rmtx: seed %0d, cycle %0d, completion due in the first cycle of a soft reset dropped",
+          seed,
+          cycle
+      );
+    if (srst && !srst_before && enc_frame_done) first_cycle_dones++;
+    srst_before = srst;
     if (!rst_n && (m_coded_tvalid || enc_frame_done))
       $fatal(1, "tb_pfc_rmtx: seed %0d, output valid in reset", seed);
     if (first_after_reset && !in_ready)
@@ -415,6 +436,68 @@ module tb_pfc_rmtx;
     resets++;
   endtask
 
+  // Frame P ends in half 0 and the one-half frame Q fills half 1 of the beat
+  // taken in cycle b, so P completes in b + 1 and Q in b + 2. With the soft
+  // reset first read as 1 in b + offset, a record that completes in that cycle
+  // or earlier is kept. At offset 0 the beat is not even offered.
+  task automatic two_ends_case(int offset);
+    longint beat_cycle;
+    int done_before;
+    int expected;
+    ready_pct = 100;
+    gap_pct   = 0;
+    drain();
+    pattern[0][3] = 4'b0000;
+    for (int frame = 0; frame < 2; frame++) begin
+      code_step_t step;
+      ctx_t ctx;
+      ctx = '0;
+      ctx.tag = TAG_W'(16'h0b00 + 2 * offset + frame);
+      ctx.record = RECORD_W'(frame + 1);
+      ctx.slot = 1'b0;
+      ctx.rate = pfc_pkg::RATE_4_5;
+      ctx.first = 1'b1;
+      ctx.last = 1'b1;
+      ctx.last_data = 1'b1;
+      step = '0;
+      step.ctx = ctx;
+      step.u = lanes_t'({$urandom, $urandom});
+      step.v = lanes_t'({$urandom, $urandom});
+      pending.push_back(step);
+    end
+    // Both steps are offered from the cycle after next, and the beat that
+    // holds them is taken two cycles after the first step.
+    beat_cycle  = cycle + 4;
+    done_before = frames_done;
+    while (cycle < beat_cycle + offset - 2) run_cycle();
+    srst_next <= 1'b1;
+    run_cycle();
+    srst <= 1'b1;
+    run_cycle();
+    srst_next <= 1'b0;
+    run_cycle();
+    srst <= 1'b0;
+    run_cycle();
+    expected = offset;
+    if (frames_done - done_before != expected || (offset > 0 && last_take != beat_cycle))
+      $fatal(
+          1,
+          "tb_pfc_rmtx: seed %0d, soft reset at b + %0d: %0d completions, expected %0d (beat taken at %0d, b = %0d)",
+          seed,
+          offset,
+          frames_done - done_before,
+          expected,
+          last_take,
+          beat_cycle
+      );
+    pending.delete();
+    expected_beat.delete();
+    expected_done.delete();
+    model_hold_valid = 1'b0;
+    offered_since = -1;
+    resets++;
+  endtask
+
   initial begin
     int epochs;
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -428,6 +511,9 @@ module tb_pfc_rmtx;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+
+    for (int offset = 0; offset <= 2; offset++) two_ends_case(offset);
+    $display("tb_pfc_rmtx: soft reset at b, b + 1 and b + 2 of a beat that ends two frames passed");
 
     for (int epoch = 0; epoch < epochs; epoch++) begin
       automatic int frames = urand(20, 60);
@@ -470,12 +556,12 @@ module tb_pfc_rmtx;
 
     if (count_partial == 0 || count_sof[0] == 0 || count_sof[1] == 0 || count_eof[0] == 0
         || count_eof[1] == 0 || count_mrk[0] == 0 || count_mrk[1] == 0 || count_two_ends == 0
-        || count_straddle == 0 || resets == 0)
+        || count_straddle == 0 || resets == 0 || first_cycle_dones == 0)
       $fatal(1, "tb_pfc_rmtx: seed %0d, a packing case was not reached", seed);
     $display(
-        "tb_pfc_rmtx: %0d steps, %0d beats, %0d partial, %0d frames, %0d beats with two frame ends, %0d resets, %0d first offers timed",
+        "tb_pfc_rmtx: %0d steps, %0d beats, %0d partial, %0d frames, %0d beats with two frame ends, %0d resets, %0d completions in a reset's first cycle, %0d first offers timed",
         steps_sent, beats_checked, count_partial, frames_done, count_two_ends, resets,
-        latencies_checked);
+        first_cycle_dones, latencies_checked);
     $display("PASS tb_pfc_rmtx");
     $finish;
   end
