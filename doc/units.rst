@@ -22,9 +22,16 @@ Connections
 pfc_regs to pfc_sched
   ``desc_push_valid``, ``desc_push_path`` (0 encoder, 1 decoder) and
   ``desc_push`` (``desc_t``) for one cycle; ``desc_push_ok`` answers in the
-  same cycle. ``cmpl_pop_valid`` and ``cmpl_pop_path`` pop a record. The
-  scheduler shows each path's head record (``cmpl_t``), its ready flag and
-  the queue levels of ENC_Q_STATUS and DEC_Q_STATUS. Besides ``enc_srst``,
+  same cycle. The scheduler refuses a push when the path is in soft reset,
+  either queue of the path is full, the slot is not valid, an open chain
+  names the other slot, the length is zero, or a decoder tag breaks the tag
+  order of "Descriptors and completions" in the interface specification. The
+  reference for that order is the tag of the last accepted decoder push,
+  held in a register that ``rst_n`` and DEC_SRST clear. pfc_regs answers a
+  refused push with SLVERR and counts it in DESC_REFUSED.
+  ``cmpl_pop_valid`` and ``cmpl_pop_path`` pop a record. The scheduler
+  shows each path's head record (``cmpl_t``), its ready flag and the queue
+  levels of ENC_Q_STATUS and DEC_Q_STATUS. Besides ``enc_srst``,
   pfc_regs gives ``enc_srst_next``, the value ENC_SRST will have in the next
   cycle. pfc_sched_enc and pfc_rmtx need it because info TREADY and coded
   TVALID are register outputs that must already be low in the first cycle
