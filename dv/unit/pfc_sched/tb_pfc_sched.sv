@@ -1172,11 +1172,32 @@ module tb_pfc_sched #(
     while (directed_pushes.size() != 0) run_cycle();
   endtask
 
+  // One decoder descriptor, then rst_n, which clears the queues and the tag reference
+  task automatic hard_reset_case();
+    push_directed(1, 16'h4000, 1, "first after the first rst_n");
+    @(negedge clk);
+    rst_n = 1'b0;
+    desc_push_valid = 0;
+    cmpl_pop_valid = 0;
+    dec_frames.delete();
+    dec_queue.delete();
+    dec_inflight.delete();
+    dec_host_next = 0;
+    dec_accept_floor = 0;
+    dec_tag_known = 0;
+    chain_open = '0;
+    mod_length_q.delete();
+    mod_period_q.delete();
+    mod_index_q.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   // Decoder tag order, with the expected answers worked out from the rule
   task automatic tag_order_case();
     int refused_before;
     refused_before = tag_refusals;
-    push_directed(1, 16'h1234, 1, "first after rst_n");
+    push_directed(1, 16'h1234, 1, "first after rst_n, 0xd234 ahead of the tag before it");
     push_directed(1, 16'h1235, 1, "one ahead");
     push_directed(1, 16'h1235, 0, "equal");
     push_directed(1, 16'h9235, 0, "32768 ahead");
@@ -1318,6 +1339,7 @@ module tb_pfc_sched #(
     info_pct = 100;
     ready_pct = 100;
     head_pct = 0;
+    hard_reset_case();
     tag_order_case();
     for (int offset = -1; offset <= 1; offset++) begin
       enc_srst_case(offset);
