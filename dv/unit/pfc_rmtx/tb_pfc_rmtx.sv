@@ -478,7 +478,7 @@ module tb_pfc_rmtx;
     run_cycle();
     srst <= 1'b0;
     run_cycle();
-    expected = offset;
+    expected = int'(beat_cycle + 1 <= beat_cycle + offset) + int'(beat_cycle + 2 <= beat_cycle + offset);
     if (frames_done - done_before != expected || (offset > 0 && last_take != beat_cycle))
       $fatal(
           1,
