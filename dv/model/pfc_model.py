@@ -115,12 +115,14 @@ def read_spec_timing(path=SPEC_PATH):
                          "whose comparisons see a pushed descriptor")
 
     # Rules the model implements as written; a change of wording must be looked at
-    for rule in ("F's first comparison runs in slot max(c, t + 1)",
-                 "completes that descriptor in slot i + 1, and F's next comparison runs in slot i + 1",
-                 "The comparison that finds a match or no descriptor is F's last, and its result takes effect "
-                 "in the next slot",
+    for rule in ("F's first comparison runs in slot max(c - 1, t)",
+                 "A comparison that runs in slot i acts in slot i + 1",
+                 "A comparison that finds the head lost completes that descriptor in the next slot, and F's next "
+                 "comparison runs in that slot",
+                 "The comparison that finds a match or no descriptor is F's last",
                  "A frame is bound in the slot of its first step, which comes after its last comparison",
-                 "The comparison of slot j is the one that runs in slot j and whose result takes effect in slot j + 1",
+                 "or the frame start of a frame whose last comparison acts in slot c or later",
+                 "for a frame with no descriptor, no earlier than the slot after its frame start's last comparison",
                  "a beat whose discard the rule places in cycles r - W to r - 1 therefore counts once or not at all, "
                  "and every beat whose discard it places before r - W counts exactly once",
                  "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
@@ -142,7 +144,6 @@ D_OUT = SPEC_TIMING["D_OUT"]
 LAT_ENC = SPEC_TIMING["LAT_ENC"]
 ALLOW = SPEC_TIMING["P"]
 HEAD = D_RX - ALLOW         # slot to head entry
-TAKE_SPACING = 1  # slots between two takes
 READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
 OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
 COUNT_WINDOW = SPEC_TIMING["W"]  # NO_DESC and OVERRUN may count this many cycles after the rule's discard
@@ -1024,7 +1025,7 @@ class DecStep:
 
 @dataclass(eq=False)
 class Hold:
-    """A frame start whose comparisons complete lost descriptors keeps its beats until the last of them."""
+    """A frame start keeps its beat in the buffer through the slot in which its last comparison acts."""
     slot: int = None  # last cycle held, None while the comparisons run
 
     def holds(self, cycle):
@@ -1265,7 +1266,7 @@ class DecoderPath:
     def _start_compare(self, cycle, tag, beat):
         hold = Hold()
         beat.carried.append(hold)
-        first = cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
+        first = self._compare_floor(cycle)
         self.compare = {"cycle": cycle, "tag": tag, "slot": first, "lost": 0, "hold": hold}
 
     def _compare(self):
@@ -1297,9 +1298,10 @@ class DecoderPath:
             compare["lost"] += 1
             compare["slot"] = taken
 
-        # a match binds in the slot of the first step, after this comparison; no descriptor drops the frame
+        # A match binds in the slot of the first step, after this comparison, and no descriptor drops the frame.
+        # The frame start stays in the buffer through the slot in which the comparison acts.
         self.compare = None
-        compare["hold"].slot = slot if compare["lost"] else -1
+        compare["hold"].slot = slot + 1
         if distance == 0:
             self.queue.pop(0)
             self.last_bind = slot + 1
@@ -1467,61 +1469,31 @@ class DecoderPath:
         return True
 
     def _flush_inbox(self):
-        """At a reset, decide the beats still waiting as the rule would have without the reset.
+        """At a reset, the beats still waiting are flushed, and only their overruns are decided.
 
-        A frame start whose comparison falls in or after the reset can still have a beat discarded before the
-        reset by the buffer rule, when the previous bind took the slot of its beat's cycle. Its first comparison
-        is made as it would have been, and its beats count as dropped when it finds no descriptor. A lost
-        descriptor or a bind would have held the beats into the reset, so they and every later beat are held.
+        A waiting frame start's last comparison would act in the reset's first cycle or later, so the frame start
+        holds its beat, and every beat behind it, into the reset.
         """
-        held = False
-        nodesc = False
-        compare = self.compare
-        if compare is not None:
-            held = compare["lost"] > 0 or self._would_bind(compare["tag"], compare["slot"])
-            compare["hold"].slot = None if held else -1
-            nodesc = not held
-        first = compare["slot"] if compare is not None else None
+        if self.compare is not None:
+            self.compare["hold"].slot = None
+            self.compare = None
         for beat in self.inbox:
-            user = beat.user
             if not beat.started:
                 beat.started = True
-                beat.discarded = self.overrun_drop and not any(user["sof"][:beat.count])
+                beat.discarded = self.overrun_drop and not any(beat.user["sof"][:beat.count])
                 if self._held(beat.cycle) >= self.cfg.llr_buf_depth and not beat.discarded:
                     self.overruns.append(beat.cycle)
                     self.overrun_drop = True
-                    nodesc = False
                     continue
-            else:
-                self._held(beat.cycle)
-            for h in range(beat.half, beat.count):
-                if user["sof"][h] and not (compare is not None and beat is self.inbox[0] and h == beat.half):
+                if any(beat.user["sof"][:beat.count]):
                     self.overrun_drop = False
-                    if not held:
-                        slot = max(beat.cycle, first if first is not None else self._compare_floor(beat.cycle))
-                        first = slot
-                        held = self._would_bind(user["tag"][h], slot)
-                        nodesc = not held
-                        if held:
-                            beat.carried.append(Hold())
-                if nodesc:
-                    beat.dropped = True
-            if beat.dropped:
-                self.nodesc.append((beat.cycle, [holder for _, ahead in self.held for holder in ahead] + beat.carried))
-            if held and not any(isinstance(holder, Hold) and holder.slot is None for holder in beat.carried):
-                beat.carried.append(Hold())
             if not beat.discarded:
-                self.held.append((beat.cycle, beat.carried))
+                self.held.append((beat.cycle, beat.carried + [Hold()]))
         self.inbox = []
-        self.compare = None
 
     def _compare_floor(self, cycle):
-        return cycle if self.desc_slot is None else max(cycle, self.desc_slot + TAKE_SPACING)
-
-    def _would_bind(self, tag, slot):
-        """A comparison in `slot` finds a match or a lost descriptor, either of which holds the beats."""
-        head = self.queue[0] if self.queue and self.queue[0].desc.push_cycle + OPEN_AFTER <= slot else None
-        return head is not None and (tag - head.desc.tag) & 0xFFFF < 0x8000
+        """Slot of the first comparison of a frame start taken in `cycle`, from its place and the last take."""
+        return cycle - 1 if self.desc_slot is None else max(cycle - 1, self.desc_slot)
 
     def decoded(self, cycle, tdata, tuser, tlast):
         self.beats.append((cycle, tdata, tuser, tlast))

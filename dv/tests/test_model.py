@@ -254,43 +254,49 @@ def one_step(tag):
 
 
 def test_comparison_slots():
-    # A push at edge e takes part in the comparisons of slot e + 4 on. F (tag 21) is taken at 50 behind the lost
-    # Y (tag 20), whose comparison runs in slot 50, so D is compared in slot 51.
-    for push, binds in ((47, True), (48, False)):
+    # A push at edge e takes part in the comparisons of slot e + 3 on. F (tag 21) is taken at 50 behind the lost
+    # Y (tag 20), whose comparison runs in slot 49, so D is compared in slot 50.
+    for push, binds in ((50 - pm.OPEN_AFTER, True), (51 - pm.OPEN_AFTER, False)):
         _, dec = decoder([(20, 0, 1), (21, push, 1)], [(50, one_step(21))])
         lost = dec.records[0]
-        check(lost.status & pm.ST_LOST and lost.done_cycle == 51,
-              f"push at {push}: Y completes as lost in slot 51, got status {lost.status:03x} at {lost.done_cycle}")
+        check(lost.status & pm.ST_LOST and lost.done_cycle == 50,
+              f"push at {push}: Y completes as lost in slot 50, got status {lost.status:03x} at {lost.done_cycle}")
         if binds:
             frame = dec.frames[0] if dec.frames else None
-            check(frame is not None and frame.steps[0].slot == 52,
-                  f"push at {push}: F binds to D with its first step in slot 52, got "
+            check(frame is not None and frame.steps[0].slot == 51,
+                  f"push at {push}: F binds to D with its first step in slot 51, got "
                   f"{frame.steps[0].slot if frame else 'no bind'}")
         else:
             check(not dec.frames and len(dec.queue) == 1 and len(dec.nodesc) == 1,
-                  f"push at {push}: D is not seen in slot 51, so F has no descriptor and D stays queued "
+                  f"push at {push}: D is not seen in slot 50, so F has no descriptor and D stays queued "
                   f"(frames {len(dec.frames)}, queued {len(dec.queue)}, dropped beats {len(dec.nodesc)})")
 
-    # Two lost descriptors ahead of A: comparisons in slots 50 to 52, A bound in 53. B, taken at 51, is
-    # compared in max(51, 53 + 1) and binds in 55.
+    # Two lost descriptors ahead of A, taken at 50: comparisons in slots 49 to 51, A bound in 52. B, taken at 51,
+    # is compared in max(50, 52) and binds in 53.
     _, dec = decoder([(10, 0, 1), (11, 0, 1), (12, 0, 1), (13, 0, 1)], [(50, one_step(12)), (51, one_step(13))])
     done = [record.done_cycle for record in dec.records[:2]]
     slots = [frame.steps[0].slot for frame in dec.frames]
-    check(done == [51, 52] and slots == [53, 55], f"lost takes in {done} (51, 52), first steps in {slots} (53, 55)")
-    check(dec.frames[1].steps[0].slot - dec.frames[1].steps[0].nominal == 3,
-          f"B waits 3 slots, got {dec.frames[1].steps[0].slot - dec.frames[1].steps[0].nominal}")
+    check(done == [50, 51] and slots == [52, 53], f"lost takes in {done} (50, 51), first steps in {slots} (52, 53)")
+    waits = [frame.steps[0].slot - frame.steps[0].nominal for frame in dec.frames]
+    check(waits == [1, 1], f"A and B wait {waits} slots, expected 1 and 1")
 
-    # A first step of one half in half 0 after an idle input comes after its comparison, in slot c + 1.
+    # One-step frames back to back at line rate bind one per slot, with no wait.
+    _, dec = decoder([(30, 0, 1), (31, 0, 1), (32, 0, 1)], [(49, one_step(30)), (50, one_step(31)), (51, one_step(32))])
+    steps = [(frame.steps[0].nominal, frame.steps[0].slot) for frame in dec.frames]
+    check(steps == [(50, 50), (51, 51), (52, 52)], f"one-step frames back to back: nominal and slots {steps}")
+
+    # A first step of one half in half 0 of the first beat after an idle input has no wait.
     _, dec = decoder([(5, 0, 2)], [(50, [(1, 0, 5), (0, 0, 0)]), (51, [(0, 1, 0)])], rate=1)
     step = dec.frames[0].steps[0]
-    check((step.nominal, step.slot) == (50, 51), f"one-half first step: nominal and slot {step.nominal}, {step.slot}, "
-          "expected 50, 51")
+    check((step.nominal, step.slot) == (50, 50), f"one-half first step: nominal and slot {step.nominal}, {step.slot}, "
+          "expected 50, 50")
 
     # Comparisons wait for the pushes their slots can see.
-    _, dec = decoder([(20, 0, 1), (21, 47, 1)], [(50, one_step(21))], known=46)
-    check(not dec.frames and dec.inbox, "a comparison of slot 51 is decided before the pushes up to edge 47 are known")
-    dec.advance(47)
-    check(len(dec.frames) == 1 and not dec.inbox, "the comparison of slot 51 is not decided once edge 47 is known")
+    push = 50 - pm.OPEN_AFTER
+    _, dec = decoder([(20, 0, 1), (21, push, 1)], [(50, one_step(21))], known=push - 1)
+    check(not dec.frames and dec.inbox, "a comparison of slot 50 is decided before the pushes it can see are known")
+    dec.advance(push)
+    check(len(dec.frames) == 1 and not dec.inbox, "the comparison of slot 50 is not decided once its pushes are known")
 
 
 # COUNTS ACROSS A DECODER SOFT RESET
@@ -322,26 +328,27 @@ def test_reset_counts():
         window, _ = nodesc_counts([], [b for b in beats if b[0] < reset], reset)
         check(window == expected, f"NO_DESC with a reset at {reset}: {window}, expected {expected}")
 
-    # F (tag 10) behind three lost descriptors, taken at 100: comparisons in 100 to 103, so its two beats are
-    # held through 103 and discarded in 104.
+    # F (tag 10) behind three lost descriptors, taken at 100: comparisons in 99 to 102, the last acting in 103,
+    # so its two beats are held through 103 and discarded in 104.
     lost = [(1, 0, 1), (2, 0, 1), (3, 0, 1)]
     beats = [(100, [(1, 0, 10), (0, 0, 0)]), (101, [(0, 0, 0), (0, 1, 0)])]
     for reset, expected in ((104, (0, 0)), (105, (0, 2)), (104 + width, (0, 2)), (105 + width, (2, 2))):
         window, dec = nodesc_counts(lost, beats, reset)
         check(window == expected, f"NO_DESC behind lost takes with a reset at {reset}: {window}, expected {expected}")
         check(all(record.status & pm.ST_LOST for record in dec.records),
-              f"reset at {reset}: the lost completions in 101 to 103 are kept")
+              f"reset at {reset}: the lost completions in 100 to 102 are kept")
 
-    # P binds in slot 50, so F, taken at 50 with no descriptor, is compared in 51. Its beat leaves the buffer
-    # on arrival, so a reset in 51 that cuts the comparison still lets it count once or not at all.
-    for reset in (51, 52):
+    # P binds in slot 50, so F, taken at 50 with no descriptor, is compared in 50. Its frame start is held
+    # through 51, where the comparison acts, and discarded in 52.
+    for reset, expected in ((51, (0, 0)), (52, (0, 0)), (53, (0, 1)), (52 + width, (0, 1)), (53 + width, (1, 1))):
         window, _ = nodesc_counts([(5, 0, 1)], [(49, one_step(5)), (50, one_step(9))], reset)
-        check(window == (0, 1), f"NO_DESC of a frame start compared in 51, reset at {reset}: {window}, expected (0, 1)")
+        check(window == expected, f"NO_DESC of a frame start compared in 50, reset at {reset}: {window}, "
+              f"expected {expected}")
 
-    # A reset in 102 keeps the lost completion of slot 101. The one due in 102 does not happen.
+    # A reset in 102 keeps the lost completions of slots 100 and 101. The one due in 102 does not happen.
     _, dec = nodesc_counts(lost, beats, 102)
     status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
-    check(status == [pm.ST_LOST, pm.ST_ABORTED, pm.ST_ABORTED], f"reset at 102: lost, aborted, aborted, got {status}")
+    check(status == [pm.ST_LOST, pm.ST_LOST, pm.ST_ABORTED], f"reset at 102: lost, lost, aborted, got {status}")
 
 
 # ENCODER RECORDS AT A SOFT RESET
@@ -411,7 +418,8 @@ def test_timing_constants():
     # A sentence the model reads or follows that goes missing stops the model
     import tempfile
     text = Path(pm.SPEC_PATH).read_text()
-    for sentence in ("The window W is", "F's first comparison runs in slot", "is open for the comparisons of slot"):
+    for sentence in ("The window W is", "F's first comparison runs in slot", "is open for the comparisons of slot",
+                     "or the frame start of a frame whose last comparison acts"):
         with tempfile.NamedTemporaryFile("w", suffix=".rst") as spec:
             spec.write(re.sub(r"\s+".join(map(re.escape, sentence.split())), "The rule is", text))
             spec.flush()
