@@ -2050,6 +2050,12 @@ def dropped(dec):
     return dec.nodesc[0][0]
 
 
+def lost_settled(dec):
+    """Latest completion cycle of a lost descriptor that the model allows."""
+    return max(record.done_cycle if record.done_late is None else record.done_late
+               for record in dec.records if record.status & pm.ST_LOST)
+
+
 def nodesc_frame(state, length=1):
     return {"length": length, "slot": 0, "rate": 0, "term": 0, "tag": fresh_tag(state), "fate": "nodesc",
             "apart": True}
@@ -2156,7 +2162,7 @@ def held_lost(sc, line, state):
                    + (f", behind a bound frame of {lead} steps" if lead else ""))
         build = lost_ahead(count, behind, lead, length)
         dec = dry_model(sc, build({"tag": 0}))
-        settled = max(record.done_late for record in dec.records if record.status & pm.ST_LOST) - dropped(dec)
+        settled = lost_settled(dec) - dropped(dec)
         nodesc_held(sc, line, state, build, [-1, 0] + list(range(settled + 1, settled + 4)), dropped)
 
 
@@ -2368,7 +2374,7 @@ def held_run(sc, line, state):
         if kind == "lost":
             # The slot of a lost take has a lower bound only, so every reset comes after the latest completion
             # the model allows for the lost descriptor.
-            settled = max(record.done_late for record in dec.records if record.status & pm.ST_LOST) - base
+            settled = lost_settled(dec) - base
             offsets = [offset for offset in offsets if offset > settled]
             assert offsets, (sc.name, kind, settled)
         sc.comment(f"run: a frame of {length} step(s) at rate {rate}" + (" in a burst" if burst else "")
@@ -2540,7 +2546,7 @@ def dec_push_edge(cfg, seed, name, held=8, edges=range(-4, 11)):
     Frame A is a burst whose last `held` steps have slots c + 1 to c + `held`, where c is the cycle of the beat
     with the frame start of F. The queue holds A's descriptor and Y, whose frame never arrives, and F carries
     the tag after Y's. F's descriptor D is pushed at edge c + d, one trial per d. F's comparisons run in
-    slots c (Y lost) and c + 1, whatever the buffer holds, so F binds only when D is open for slot c + 1 and is
+    slots c - 1 (Y lost) and c, whatever the buffer holds, so F binds only when D is open for slot c and is
     dropped otherwise. Frame G follows once A, F and D have settled, with its descriptor pushed after D, and
     binds behind D or behind D's lost take.
     """
@@ -2594,7 +2600,7 @@ def dec_nodesc_window(cfg, seed, name, lost_counts=None):
 
     F is a frame of three beats with no descriptor, sent to an idle input behind 1, 4 and dec_desc_depth
     descriptors whose frames never arrive. Its comparisons take the lost descriptors one per slot from the
-    slot of its first beat, so its beats are discarded only after them. The reset moves from the first beat
+    slot before its first beat, so its beats are discarded only after them. The reset moves from the first beat
     to W + 2 cycles past it, and on until W + 2 cycles past the last lost take, so that the later resets
     find the discards more than W cycles back and the count exact.
     """
