@@ -2930,7 +2930,8 @@ def encoder_reset_episode(sc, later, beats, at):
 
     One continuous or terminated frame, or a frame whose last half fills half 0 of a beat and a one-half frame
     behind it, is pushed and its information beats are taken back to back from a known cycle. ENC_SRST first
-    reads 1 from two cycles before to three after the estimated last coded beat, drawn once. The host lines go
+    reads 1 from two cycles before to three after the estimated last coded beat, most often in the cycle
+    after it. The host lines go
     in at position `at`, ahead of the final drain.
     """
     cfg = sc.cfg
@@ -2962,7 +2963,7 @@ def encoder_reset_episode(sc, later, beats, at):
     halves = enc.halves
     tail = sum(1 for half in halves if half.info_cycle is None and half.first)
     beat = cycle - 1 + tail + pm.LAT_ENC + len(halves) % 2
-    offset = later.randint(-2, 3)
+    offset = later.choice((-2, -1, 0, 1, 1, 1, 2, 3))
     sc.comment(f"{kind}: {len(halves)} halves, last coded beat estimated at {beat}, reset at {beat + offset}")
     sc.until(beat + offset - HOST_WRITE)
     sc.w(pm.CTRL, 1)
