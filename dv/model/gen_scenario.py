@@ -2591,9 +2591,6 @@ def dec_push_edge(cfg, seed, name, held=8, edges=range(-4, 11)):
 
 
 # COUNT WINDOW AT A DECODER SOFT RESET
-COUNT_WINDOW = 24  # W of "Interrupts and counters", the same at every build
-
-
 def dec_nodesc_window(cfg, seed, name, lost_counts=None):
     """Decoder soft resets at every offset from a frame start with no descriptor that waits behind lost
     descriptors; NO_DESC is read after each one.
@@ -2611,7 +2608,7 @@ def dec_nodesc_window(cfg, seed, name, lost_counts=None):
     state = {"cycle": host_time(sc) + 200, "tag": 0x6000}
     for count in lost_counts or (1, 4, cfg.dec_desc_depth):
         sc.comment(f"{count} lost descriptor(s) ahead of a frame start with no descriptor")
-        for offset in range(0, count + COUNT_WINDOW + 5):
+        for offset in range(0, count + pm.COUNT_WINDOW + 5):
             start = state["cycle"]
             state["cycle"] += HELD_WINDOW
             stream = LlrStream(sc)
