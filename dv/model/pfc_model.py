@@ -1254,13 +1254,13 @@ class DecoderPath:
         while self.inbox and self._decide(self.inbox[0]):
             self.inbox.pop(0)
 
-    def _can_compare(self, slot, taken):
+    def _can_compare(self, slot, cycle):
         """The comparison of `slot` sees every push it can see, and its result takes effect before the next reset.
 
         The input takes nothing in a cycle in which DEC_SRST reads 1, as the output FIFO writes nothing then, so a
         lost completion due in the reset's first cycle does not happen and the descriptor is aborted.
         """
-        cut = next((r for r in self.planned_cuts if r > taken), None)
+        cut = next((r for r in self.planned_cuts if r > cycle), None)
         return slot - OPEN_AFTER <= self.known and (cut is None or slot + 1 < cut)
 
     def _start_compare(self, cycle, tag, beat):
