@@ -58,12 +58,19 @@ def main():
         print(f"FAIL {error}")
         return 1
 
-    # A scenario of encoder and decoder traffic must show both, and every information beat
+    # Every stimulus beat must be in the trace. A looped-back scenario must also show coded and decoded beats,
+    # while one that drives its LLR beats from a file (the NO_DESC and soft-reset cases) may decode nothing.
     beats = len(ct.read_stream(os.path.join(args.scenario, "info.txt")))
     taken = sum(1 for line in checker.trace if line[3] == "INFO")
-    if not checker.coded_beats or not checker.dec_beats or taken != beats:
-        print(f"FAIL {checker.name}: {taken} of {beats} information beats, {checker.coded_beats} coded and "
-              f"{checker.dec_beats} decoded beats in the trace")
+    llr_beats = len(ct.read_stream(os.path.join(args.scenario, "llr.txt")))
+    driven = sum(1 for line in checker.trace if line[3] == "LLR")
+    if llr_beats:
+        missing = taken != beats or driven != llr_beats
+    else:
+        missing = taken != beats or not beats or not checker.coded_beats or not checker.dec_beats
+    if missing:
+        print(f"FAIL {checker.name}: {taken} of {beats} information beats, {driven} of {llr_beats} LLR beats, "
+              f"{checker.coded_beats} coded and {checker.dec_beats} decoded beats in the trace")
         return 1
     print(f"PASS {checker.name}: {checker.coded_beats} coded beats, {checker.latency_checked} encoder latencies, "
           f"{checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies, "

@@ -290,6 +290,94 @@ module tb_pfc_gate_scenario;
     s_axil_bready <= #(DRIVE) 1'b0;
   endtask
 
+  // BACK-TO-BACK WRITES
+  // Valid stays high from one request to the next, and every B is taken as it comes.
+  logic [15:0] burst_addr[$];
+  logic [31:0] burst_data[$];
+  logic [ 1:0] burst_resp[$];
+
+  task automatic send_aw_held(logic [15:0] addr);
+    longint unsigned start;
+    s_axil_awaddr  <= #(DRIVE) addr;
+    s_axil_awvalid <= #(DRIVE) 1'b1;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      handshake_timeout("AW", start);
+    end while (!s_axil_awready);
+  endtask
+
+  task automatic send_w_held(logic [31:0] data);
+    longint unsigned start;
+    s_axil_wdata  <= #(DRIVE) data;
+    s_axil_wstrb  <= #(DRIVE) 4'hF;
+    s_axil_wvalid <= #(DRIVE) 1'b1;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      handshake_timeout("W", start);
+    end while (!s_axil_wready);
+  endtask
+
+  task automatic write_burst();
+    int count;
+    count = burst_addr.size();
+    burst_resp.delete();
+    s_axil_bready <= #(DRIVE) 1'b1;
+    fork
+      begin
+        for (int i = 0; i < count; i++) send_aw_held(burst_addr[i]);
+        s_axil_awvalid <= #(DRIVE) 1'b0;
+      end
+      begin
+        for (int i = 0; i < count; i++) send_w_held(burst_data[i]);
+        s_axil_wvalid <= #(DRIVE) 1'b0;
+      end
+      begin
+        longint unsigned start;
+        start = cycle;
+        while (burst_resp.size() < count) begin
+          @(posedge clk);
+          handshake_timeout("B", start);
+          if (s_axil_bvalid) burst_resp.push_back(s_axil_bresp);
+        end
+        s_axil_bready <= #(DRIVE) 1'b0;
+      end
+    join
+  endtask
+
+  // Address and data pairs of one WB line, written back to back, each expecting OKAY
+  task automatic write_line(string text, string where);
+    string word;
+    logic [31:0] value;
+    int words;
+    int first;
+    burst_addr.delete();
+    burst_data.delete();
+    words = 0;
+    first = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " " || text[i] == "\t") begin
+        if (first >= 0) begin
+          word  = text.substr(first, i - 1);
+          value = word.atohex();
+          if (words % 2 == 1) burst_addr.push_back(value[15:0]);
+          else if (words > 0) burst_data.push_back(value);
+          words++;
+        end
+        first = -1;
+      end else if (first < 0) begin
+        first = i;
+      end
+    end
+    if (words < 3 || words % 2 != 1) fail({where, ": cannot parse"});
+    write_burst();
+    for (int i = 0; i < burst_resp.size(); i++)
+      if (burst_resp[i] !== 2'd0)
+        fail($sformatf(
+             "%s write %0d of the burst: expected OKAY, got resp %0d", where, i, burst_resp[i]));
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
     longint unsigned start;
     s_axil_rready  <= #(DRIVE) 1'b1;
@@ -350,6 +438,8 @@ module tb_pfc_gate_scenario;
         write(addr[15:0], data, resp);
         if (resp !== expected[1:0])
           fail($sformatf("%s write %04h: expected resp %0d, got %0d", where, addr, expected, resp));
+      end else if (command == "WB") begin
+        write_line(text, where);
       end else if (command == "R") begin
         if ($sscanf(text, "R %h %h %h %h", addr, data, mask, expected) != 4)
           fail({where, ": cannot parse"});
