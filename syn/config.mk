@@ -46,13 +46,17 @@ export PLACE_DENSITY ?= 0.50
 # the default window of detailed placement (500 sites, 100 rows) finds no
 # free site, so the window is widened.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+# The flow clears DETAIL_PLACEMENT_ARGS after placement, so the hooks of CTS
+# and global route take the same window from this copy.
+export PFC_LEGALIZE_ARGS = $(DETAIL_PLACEMENT_ARGS)
 export MACRO_PLACE_HALO = 2 2
 
 # LAYOUT HOOKS
 # The false path on rst_n in the SDC is lifted at the start of CTS, once
 # placement has buffered the reset net, so that recovery and removal are
 # timed from then on. The hold repairs may add more buffers than the
-# resizer's default limit (see syn/pnr/repair.tcl).
+# resizer's default limit, and the legalizations of CTS and global route
+# take the placement window (see syn/pnr/repair.tcl).
 export PRE_CTS_TCL = $(PFC_ROOT)/syn/pnr/cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PFC_ROOT)/syn/pnr/repair.tcl
 
