@@ -957,6 +957,16 @@ delay of the flops that drive them. In a block that is mostly macros this
 exceeds the resizer's default limit of 20% added buffers, so
 ``syn/pnr/repair.tcl`` lifts the limit for the two timing repairs.
 
+The resizer also adds buffers after placement, at CTS and after global
+route, and each of these steps legalizes them with ``detailed_placement``
+and no arguments, that is within 500 sites and 100 rows. Between macro
+halos that window can hold no free site, so ``syn/pnr/repair.tcl`` gives
+both legalizations the window of placement (``-max_displacement {2000
+400}``, in micrometres). The flow clears ``DETAIL_PLACEMENT_ARGS`` after
+the place stage, so ``config.mk`` keeps a copy in ``PFC_LEGALIZE_ARGS``,
+and the hook fails when the copy is missing. The log of each of these
+steps prints the window it uses.
+
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
@@ -992,7 +1002,8 @@ from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
 except for ``pfc_rmrx``, whose count and routed figures are from its run
 on 19869a3, ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
 9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
-on 21329f7, and ``pfc_enc``, ``pfc_dout`` and
+on 21329f7, ``pfc_dec_core``, whose count is from its third run on
+e077faa, and ``pfc_enc``, ``pfc_dout`` and
 ``pfc_regs``, whose counts and routed figures are from their runs on
 378a330 (the RTL of e2455ac, which is also the RTL of these units in the
 final build). The routed figures are from
@@ -1007,7 +1018,7 @@ machine shared with a full synthesis and other jobs (load average between
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
-``pfc_dec_core``  45,908  120     failed
+``pfc_dec_core``  36,304  120     failed
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
 ``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
@@ -1059,10 +1070,22 @@ default window of 500 sites and 100 rows cannot leave, so ``config.mk``
 now widens the window (``DETAIL_PLACEMENT_ARGS``). The second run, resumed
 from the resized placement with that window, placed every cell, but the
 legalization inside CTS, which takes no arguments, left 5 clock buffers
-without a site (``4_1_cts``). ``syn/pnr/cts.tcl`` now gives that
-legalization the same window as placement. No run of ``pfc_dec_core``
-has used it yet. A run with 10 um halos was started and stopped after
-floorplan to free the machine for the CI run, so it has no result.
+without a site (``4_1_cts``). A run with 10 um halos was started and
+stopped after floorplan to free the machine for the CI run, so it has no
+result.
+
+The third run (``make pnr BLOCK=pfc_dec_core JOBS=4`` on e077faa, 36,304
+cells and 120 macros) failed in global route. Detailed placement, with
+the wider window, moved no cell more than 59.4 um, and CTS added 5,359
+hold buffers and legalized every cell. After global routing,
+``repair_design`` added 34 buffers on long wires, and the legalization
+that follows left 2 of them without a site (DPL-0036 in ``5_1_grt``),
+after 16.7 min of flow steps with a 1.6 GB peak. The
+logs also showed that the CTS hook of that run had never widened its
+window, because the flow clears ``DETAIL_PLACEMENT_ARGS`` after the place
+stage, so CTS passed in the default window by chance. The window now
+reaches CTS and global route through ``PFC_LEGALIZE_ARGS`` (see Block
+constraints).
 
 ``pfc_bist`` was routed in full on 21329f7, whose RTL of the unit is that
 of the final build. Its run was stopped once in detailed routing and
