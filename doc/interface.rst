@@ -517,8 +517,9 @@ discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
 the first cycle in which "Step slots" no longer has the buffer hold it (for
 a frame with no descriptor, no earlier than the slot after its frame
-start's last comparison). The
-input can reach a discard up to W cycles after the cycle that the rule
+start's last comparison). A beat that also holds LLRs of a kept frame is
+placed, for NO_DESC, where the rule would discard its dropped half if that
+half were a beat of its own. The input can reach a discard up to W cycles after the cycle that the rule
 gives, and never before it. The window W is 24 cycles at every build.
 
 A decoder soft reset flushes every beat that the input holds or has in
