@@ -123,6 +123,8 @@ def read_spec_timing(path=SPEC_PATH):
                  "A frame is bound in the slot of its first step, which comes after its last comparison",
                  "or the frame start of a frame whose last comparison acts in slot c or later",
                  "for a frame with no descriptor, no earlier than the slot after its frame start's last comparison",
+                 "A beat that also holds LLRs of a kept frame is placed, for NO_DESC, where the rule would discard "
+                 "its dropped half if that half were a beat of its own",
                  "a beat whose discard the rule places in cycles r - W to r - 1 therefore counts once or not at all, "
                  "and every beat whose discard it places before r - W counts exactly once",
                  "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
@@ -1047,6 +1049,7 @@ class LlrBeat:
     discarded: bool = False
     dropped: bool = False
     carried: list = field(default_factory=list)  # steps and comparison holds of the beat
+    ahead: list = None      # what the beat holds up to its last dropped half
 
 
 @dataclass(eq=False)
@@ -1453,20 +1456,24 @@ class DecoderPath:
                     beat.carried.append(step)
             elif self.state == "nodesc":
                 beat.dropped = True
+                beat.ahead = list(beat.carried)
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
             beat.half += 1
 
-        # The discard of a dropped beat waits for every beat ahead of it and for its own steps, whose slots
-        # are known only at the end of the run.
+        # The discard of a dropped beat waits for every beat ahead of it and for what it holds up to its dropped
+        # half, whose slots are known only at the end of the run. A kept frame behind that half does not hold it.
         if beat.dropped:
-            self.nodesc.append((cycle, [holder for _, held in self.held for holder in held] + beat.carried))
+            self._log_dropped(beat)
 
         # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
         # held while a beat ahead of it holds a step that waits for its slot.
         if not beat.discarded:
             self.held.append((cycle, beat.carried))
         return True
+
+    def _log_dropped(self, beat):
+        self.nodesc.append((beat.cycle, [holder for _, held in self.held for holder in held] + beat.ahead))
 
     def _flush_inbox(self):
         """At a reset, the beats still waiting are flushed, and only their overruns are decided.
@@ -1477,6 +1484,8 @@ class DecoderPath:
         if self.compare is not None:
             self.compare["hold"].slot = None
             self.compare = None
+        if self.inbox and self.inbox[0].dropped:
+            self._log_dropped(self.inbox[0])
         for beat in self.inbox:
             if not beat.started:
                 beat.started = True

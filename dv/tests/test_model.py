@@ -345,6 +345,12 @@ def test_reset_counts():
         check(window == expected, f"NO_DESC of a frame start compared in 50, reset at {reset}: {window}, "
               f"expected {expected}")
 
+    # Half 0 of the beat at 101 ends F, which has no descriptor, and half 1 starts G, which binds with its first
+    # step in slot 102. The dropped half is placed as a beat of its own, so it is discarded on arrival.
+    beats = [(100, [(1, 0, 3), (0, 0, 0)]), (101, [(0, 1, 0), (1, 0, 5)])]
+    window, _ = nodesc_counts([(5, 0, 2)], beats, 102)
+    check(window == (0, 2), f"NO_DESC of a beat shared with a kept frame, reset at 102: {window}, expected (0, 2)")
+
     # A reset in 102 keeps the lost completions of slots 100 and 101. The one due in 102 does not happen.
     _, dec = nodesc_counts(lost, beats, 102)
     status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
