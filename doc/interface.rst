@@ -678,7 +678,11 @@ for an earlier frame start, with no t after a reset. F's first comparison
 runs in slot max(c - 1, t). A comparison that finds the head lost completes
 that descriptor in the next slot, and F's next comparison runs in that slot
 against the next descriptor. The comparison that finds a match or no
-descriptor is F's last. This adds four rules to the slot rule:
+descriptor is F's last. A take in slot s reaches the descriptor queue in
+cycle s + 3, and a lost record completes in cycle s + 4. A decoder soft
+reset whose first cycle is s + 3 or earlier cancels the take, and the
+descriptor is aborted with the others. This adds four rules to the slot
+rule:
 
 - A frame is bound in the slot of its first step, which comes after its
   last comparison. Lost descriptors can therefore hold the frame's first
