@@ -105,7 +105,11 @@ def read_spec_timing(path=SPEC_PATH):
     for name, pattern in (("P", r"P = (\d+) is the packing allowance"),
                           ("OPEN_AFTER", r"is open for the comparisons of slot e \+ (\d+) and later"),
                           ("OPEN_TABLE", r"takes part in the comparisons of slot e \+ (\d+) and later"),
-                          ("W", r"The window W is (\d+) cycles at every build")):
+                          ("W", r"The window W is (\d+) cycles at every build"),
+                          ("TAKE_QUEUE", r"A take in slot s reaches the descriptor queue in cycle s \+ (\d+)"),
+                          ("LOST_DONE", r"a lost record completes in cycle s \+ (\d+)"),
+                          ("TAKE_CANCEL", r"A decoder soft reset whose first cycle is s \+ (\d+) or earlier cancels "
+                                          r"the take, and the descriptor is aborted")):
         found = re.search(pattern, flat)
         if not found:
             raise SystemExit(f"{path}: no sentence gives {name} (pattern \"{pattern}\")")
@@ -149,6 +153,9 @@ HEAD = D_RX - ALLOW         # slot to head entry
 READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
 OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
 COUNT_WINDOW = SPEC_TIMING["W"]  # NO_DESC and OVERRUN may count this many cycles after the rule's discard
+TAKE_QUEUE = SPEC_TIMING["TAKE_QUEUE"]  # a take reaches the descriptor queue this many cycles after its slot
+LOST_DONE = SPEC_TIMING["LOST_DONE"]  # a lost record completes this many cycles after the slot of its take
+TAKE_CANCEL = SPEC_TIMING["TAKE_CANCEL"]  # a soft reset starting up to this many cycles after a take cancels it
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_CLOSE = (1 << CONSTS["WAIT_W"]) - 1  # marks a closing beat
 WAIT_MAX = WAIT_CLOSE - 1  # a data beat's wait saturates here
@@ -1148,11 +1155,10 @@ class DecoderPath:
     def _taken_late(self, cycle, frame):
         """Last cycle in which a descriptor taken at `cycle` may still count as queued.
 
-        A bound descriptor leaves the count at most D_RX cycles after the slot of its frame's first
-        step, and a lost one at most D_RX cycles after its comparison slot. The extra cycle covers a
-        read that samples the count at the edge of the update.
+        A take reaches the queue TAKE_QUEUE cycles after its slot, the slot of the frame's first step for a
+        bind. The extra cycle covers a read that samples the count at the edge of the update.
         """
-        margin = D_RX + 1
+        margin = TAKE_QUEUE + 1
         if frame is None:
             return cycle + margin
         if frame.steps:
@@ -1175,8 +1181,8 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
-        # Comparisons take effect up to the slot before the reset, so every lost completion so far is kept. A
-        # record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
+        # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
+        # last FIFO write, so a reset at the write still aborts it.
         self._flush_inbox()
         for record in self.records:
             if record.status & ST_LOST:
@@ -1258,13 +1264,12 @@ class DecoderPath:
             self.inbox.pop(0)
 
     def _can_compare(self, slot, cycle):
-        """The comparison of `slot` sees every push it can see, and its result takes effect before the next reset.
-
-        The input takes nothing in a cycle in which DEC_SRST reads 1, as the output FIFO writes nothing then, so a
-        lost completion due in the reset's first cycle does not happen and the descriptor is aborted.
-        """
-        cut = next((r for r in self.planned_cuts if r > cycle), None)
+        """The comparison of `slot` sees every push it can see, and it acts before the next reset."""
+        cut = self._next_cut(cycle)
         return slot - OPEN_AFTER <= self.known and (cut is None or slot + 1 < cut)
+
+    def _next_cut(self, cycle):
+        return next((r for r in self.planned_cuts if r > cycle), None)
 
     def _start_compare(self, cycle, tag, beat):
         hold = Hold()
@@ -1286,18 +1291,21 @@ class DecoderPath:
             if distance == 0:
                 break
 
-            # lost: the take completes the descriptor in the next slot, where the next comparison runs
+            # Lost: the take completes the descriptor in the next slot, where the next comparison runs. A soft
+            # reset that starts before the take reaches the queue cancels it, and the reset aborts the descriptor.
             self.queue.pop(0)
             self._advance(head.desc)
             self._break()
             taken = slot + 1
-            head.status = ST_LOST | (head.status & ST_TERMINATED)
-            head.done_cycle = taken
             self.desc_slot = taken
             self.last_bind = taken
             self.taken.append((head, taken, None))
-            self.event(taken, CNT_DEC_LOST)
-            self.event(taken, CNT_DEC_FRAMES)
+            cut = self._next_cut(compare["cycle"])
+            if cut is None or cut > taken + TAKE_CANCEL:
+                head.status = ST_LOST | (head.status & ST_TERMINATED)
+                head.done_cycle = taken + LOST_DONE
+                self.event(head.done_cycle, CNT_DEC_LOST)
+                self.event(head.done_cycle, CNT_DEC_FRAMES)
             compare["lost"] += 1
             compare["slot"] = taken
 

@@ -259,8 +259,9 @@ def test_comparison_slots():
     for push, binds in ((50 - pm.OPEN_AFTER, True), (51 - pm.OPEN_AFTER, False)):
         _, dec = decoder([(20, 0, 1), (21, push, 1)], [(50, one_step(21))])
         lost = dec.records[0]
-        check(lost.status & pm.ST_LOST and lost.done_cycle == 50,
-              f"push at {push}: Y completes as lost in slot 50, got status {lost.status:03x} at {lost.done_cycle}")
+        check(lost.status & pm.ST_LOST and lost.done_cycle == 50 + pm.LOST_DONE,
+              f"push at {push}: Y is taken as lost in slot 50 and completes {pm.LOST_DONE} cycles later, got status "
+              f"{lost.status:03x} at {lost.done_cycle}")
         if binds:
             frame = dec.frames[0] if dec.frames else None
             check(frame is not None and frame.steps[0].slot == 51,
@@ -274,7 +275,7 @@ def test_comparison_slots():
     # Two lost descriptors ahead of A, taken at 50: comparisons in slots 49 to 51, A bound in 52. B, taken at 51,
     # is compared in max(50, 52) and binds in 53.
     _, dec = decoder([(10, 0, 1), (11, 0, 1), (12, 0, 1), (13, 0, 1)], [(50, one_step(12)), (51, one_step(13))])
-    done = [record.done_cycle for record in dec.records[:2]]
+    done = [record.done_cycle - pm.LOST_DONE for record in dec.records[:2]]
     slots = [frame.steps[0].slot for frame in dec.frames]
     check(done == [50, 51] and slots == [52, 53], f"lost takes in {done} (50, 51), first steps in {slots} (52, 53)")
     waits = [frame.steps[0].slot - frame.steps[0].nominal for frame in dec.frames]
@@ -332,11 +333,13 @@ def test_reset_counts():
     # so its two beats are held through 103 and discarded in 104.
     lost = [(1, 0, 1), (2, 0, 1), (3, 0, 1)]
     beats = [(100, [(1, 0, 10), (0, 0, 0)]), (101, [(0, 0, 0), (0, 1, 0)])]
+    # A reset cancels the takes whose slots are TAKE_CANCEL cycles or less before it, and they end aborted.
     for reset, expected in ((104, (0, 0)), (105, (0, 2)), (104 + width, (0, 2)), (105 + width, (2, 2))):
         window, dec = nodesc_counts(lost, beats, reset)
         check(window == expected, f"NO_DESC behind lost takes with a reset at {reset}: {window}, expected {expected}")
-        check(all(record.status & pm.ST_LOST for record in dec.records),
-              f"reset at {reset}: the lost completions in 100 to 102 are kept")
+        kept = [bool(record.status & pm.ST_LOST) for record in dec.records]
+        check(kept == [take + pm.TAKE_CANCEL < reset for take in (100, 101, 102)],
+              f"reset at {reset}: lost takes in 100 to 102 kept {kept}")
 
     # P binds in slot 50, so F, taken at 50 with no descriptor, is compared in 50. Its frame start is held
     # through 51, where the comparison acts, and discarded in 52.
@@ -351,10 +354,10 @@ def test_reset_counts():
     window, _ = nodesc_counts([(5, 0, 2)], beats, 102)
     check(window == (0, 2), f"NO_DESC of a beat shared with a kept frame, reset at 102: {window}, expected (0, 2)")
 
-    # A reset in 102 keeps the lost completions of slots 100 and 101. The one due in 102 does not happen.
+    # A reset in 102 stops the comparisons at the one of 100 and cancels the takes of 100 and 101.
     _, dec = nodesc_counts(lost, beats, 102)
     status = [record.status & (pm.ST_LOST | pm.ST_ABORTED) for record in dec.records]
-    check(status == [pm.ST_LOST, pm.ST_LOST, pm.ST_ABORTED], f"reset at 102: lost, lost, aborted, got {status}")
+    check(status == [pm.ST_ABORTED] * 3, f"reset at 102: three aborted, got {status}")
 
 
 # ENCODER RECORDS AT A SOFT RESET
@@ -417,7 +420,7 @@ def test_tag_order():
 def test_timing_constants():
     """The package must carry the specification's timing constants."""
     for name, value in pm.SPEC_TIMING.items():
-        if name in ("P", "OPEN_AFTER", "W"):
+        if name in ("P", "OPEN_AFTER", "W", "TAKE_QUEUE", "LOST_DONE", "TAKE_CANCEL"):
             continue
         check(pm.CONSTS.get(name) == value, f"pfc_pkg {name} = {pm.CONSTS.get(name)}, specification {value}")
 
