@@ -517,8 +517,9 @@ discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
 the first cycle in which "Step slots" no longer has the buffer hold it (for
 a frame with no descriptor, no earlier than the slot after its frame
-start's last comparison). The
-input can reach a discard up to W cycles after the cycle that the rule
+start's last comparison). A beat that also holds LLRs of a kept frame is
+placed, for NO_DESC, where the rule would discard its dropped half if that
+half were a beat of its own. The input can reach a discard up to W cycles after the cycle that the rule
 gives, and never before it. The window W is 24 cycles at every build.
 
 A decoder soft reset flushes every beat that the input holds or has in
@@ -677,7 +678,11 @@ for an earlier frame start, with no t after a reset. F's first comparison
 runs in slot max(c - 1, t). A comparison that finds the head lost completes
 that descriptor in the next slot, and F's next comparison runs in that slot
 against the next descriptor. The comparison that finds a match or no
-descriptor is F's last. This adds four rules to the slot rule:
+descriptor is F's last. A take in slot s reaches the descriptor queue in
+cycle s + 3, and a lost record completes in cycle s + 4. A decoder soft
+reset whose first cycle is s + 3 or earlier cancels the take, and the
+descriptor is aborted with the others. This adds four rules to the slot
+rule:
 
 - A frame is bound in the slot of its first step, which comes after its
   last comparison. Lost descriptors can therefore hold the frame's first

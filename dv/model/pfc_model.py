@@ -105,7 +105,11 @@ def read_spec_timing(path=SPEC_PATH):
     for name, pattern in (("P", r"P = (\d+) is the packing allowance"),
                           ("OPEN_AFTER", r"is open for the comparisons of slot e \+ (\d+) and later"),
                           ("OPEN_TABLE", r"takes part in the comparisons of slot e \+ (\d+) and later"),
-                          ("W", r"The window W is (\d+) cycles at every build")):
+                          ("W", r"The window W is (\d+) cycles at every build"),
+                          ("TAKE_QUEUE", r"A take in slot s reaches the descriptor queue in cycle s \+ (\d+)"),
+                          ("LOST_DONE", r"a lost record completes in cycle s \+ (\d+)"),
+                          ("TAKE_CANCEL", r"A decoder soft reset whose first cycle is s \+ (\d+) or earlier cancels "
+                                          r"the take, and the descriptor is aborted")):
         found = re.search(pattern, flat)
         if not found:
             raise SystemExit(f"{path}: no sentence gives {name} (pattern \"{pattern}\")")
@@ -123,6 +127,8 @@ def read_spec_timing(path=SPEC_PATH):
                  "A frame is bound in the slot of its first step, which comes after its last comparison",
                  "or the frame start of a frame whose last comparison acts in slot c or later",
                  "for a frame with no descriptor, no earlier than the slot after its frame start's last comparison",
+                 "A beat that also holds LLRs of a kept frame is placed, for NO_DESC, where the rule would discard "
+                 "its dropped half if that half were a beat of its own",
                  "a beat whose discard the rule places in cycles r - W to r - 1 therefore counts once or not at all, "
                  "and every beat whose discard it places before r - W counts exactly once",
                  "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
@@ -147,6 +153,9 @@ HEAD = D_RX - ALLOW         # slot to head entry
 READY_AHEAD = 1  # cycles before an info handshake that a coded stall still affects
 OPEN_AFTER = SPEC_TIMING["OPEN_AFTER"]  # a pushed descriptor takes part in comparisons this many slots on
 COUNT_WINDOW = SPEC_TIMING["W"]  # NO_DESC and OVERRUN may count this many cycles after the rule's discard
+TAKE_QUEUE = SPEC_TIMING["TAKE_QUEUE"]  # a take reaches the descriptor queue this many cycles after its slot
+LOST_DONE = SPEC_TIMING["LOST_DONE"]  # a lost record completes this many cycles after the slot of its take
+TAKE_CANCEL = SPEC_TIMING["TAKE_CANCEL"]  # a soft reset starting up to this many cycles after a take cancels it
 TAIL_W = CONSTS["TAIL_W"]
 WAIT_CLOSE = (1 << CONSTS["WAIT_W"]) - 1  # marks a closing beat
 WAIT_MAX = WAIT_CLOSE - 1  # a data beat's wait saturates here
@@ -1047,6 +1056,7 @@ class LlrBeat:
     discarded: bool = False
     dropped: bool = False
     carried: list = field(default_factory=list)  # steps and comparison holds of the beat
+    ahead: list = None      # what the beat holds up to its last dropped half
 
 
 @dataclass(eq=False)
@@ -1145,11 +1155,10 @@ class DecoderPath:
     def _taken_late(self, cycle, frame):
         """Last cycle in which a descriptor taken at `cycle` may still count as queued.
 
-        A bound descriptor leaves the count at most D_RX cycles after the slot of its frame's first
-        step, and a lost one at most D_RX cycles after its comparison slot. The extra cycle covers a
-        read that samples the count at the edge of the update.
+        A take reaches the queue TAKE_QUEUE cycles after its slot, the slot of the frame's first step for a
+        bind. The extra cycle covers a read that samples the count at the edge of the update.
         """
-        margin = D_RX + 1
+        margin = TAKE_QUEUE + 1
         if frame is None:
             return cycle + margin
         if frame.steps:
@@ -1172,8 +1181,8 @@ class DecoderPath:
         return set(range(count, count + self.lagging(cycle) + 1))
 
     def soft_reset(self, cycle):
-        # Comparisons take effect up to the slot before the reset, so every lost completion so far is kept. A
-        # record completes in the cycle after its last FIFO write, so a reset at the write still aborts it.
+        # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
+        # last FIFO write, so a reset at the write still aborts it.
         self._flush_inbox()
         for record in self.records:
             if record.status & ST_LOST:
@@ -1255,13 +1264,12 @@ class DecoderPath:
             self.inbox.pop(0)
 
     def _can_compare(self, slot, cycle):
-        """The comparison of `slot` sees every push it can see, and its result takes effect before the next reset.
-
-        The input takes nothing in a cycle in which DEC_SRST reads 1, as the output FIFO writes nothing then, so a
-        lost completion due in the reset's first cycle does not happen and the descriptor is aborted.
-        """
-        cut = next((r for r in self.planned_cuts if r > cycle), None)
+        """The comparison of `slot` sees every push it can see, and it acts before the next reset."""
+        cut = self._next_cut(cycle)
         return slot - OPEN_AFTER <= self.known and (cut is None or slot + 1 < cut)
+
+    def _next_cut(self, cycle):
+        return next((r for r in self.planned_cuts if r > cycle), None)
 
     def _start_compare(self, cycle, tag, beat):
         hold = Hold()
@@ -1283,18 +1291,21 @@ class DecoderPath:
             if distance == 0:
                 break
 
-            # lost: the take completes the descriptor in the next slot, where the next comparison runs
+            # Lost: the take completes the descriptor in the next slot, where the next comparison runs. A soft
+            # reset that starts before the take reaches the queue cancels it, and the reset aborts the descriptor.
             self.queue.pop(0)
             self._advance(head.desc)
             self._break()
             taken = slot + 1
-            head.status = ST_LOST | (head.status & ST_TERMINATED)
-            head.done_cycle = taken
             self.desc_slot = taken
             self.last_bind = taken
             self.taken.append((head, taken, None))
-            self.event(taken, CNT_DEC_LOST)
-            self.event(taken, CNT_DEC_FRAMES)
+            cut = self._next_cut(compare["cycle"])
+            if cut is None or cut > taken + TAKE_CANCEL:
+                head.status = ST_LOST | (head.status & ST_TERMINATED)
+                head.done_cycle = taken + LOST_DONE
+                self.event(head.done_cycle, CNT_DEC_LOST)
+                self.event(head.done_cycle, CNT_DEC_FRAMES)
             compare["lost"] += 1
             compare["slot"] = taken
 
@@ -1453,20 +1464,24 @@ class DecoderPath:
                     beat.carried.append(step)
             elif self.state == "nodesc":
                 beat.dropped = True
+                beat.ahead = list(beat.carried)
             elif self.state == "excess" and user["eof"][h]:
                 self.state = "drop"
             beat.half += 1
 
-        # The discard of a dropped beat waits for every beat ahead of it and for its own steps, whose slots
-        # are known only at the end of the run.
+        # The discard of a dropped beat waits for every beat ahead of it and for what it holds up to its dropped
+        # half, whose slots are known only at the end of the run. A kept frame behind that half does not hold it.
         if beat.dropped:
-            self.nodesc.append((cycle, [holder for _, held in self.held for holder in held] + beat.carried))
+            self._log_dropped(beat)
 
         # Beats after an overrun drop are discarded up to a frame start and never held. Any other beat is
         # held while a beat ahead of it holds a step that waits for its slot.
         if not beat.discarded:
             self.held.append((cycle, beat.carried))
         return True
+
+    def _log_dropped(self, beat):
+        self.nodesc.append((beat.cycle, [holder for _, held in self.held for holder in held] + beat.ahead))
 
     def _flush_inbox(self):
         """At a reset, the beats still waiting are flushed, and only their overruns are decided.
@@ -1477,6 +1492,8 @@ class DecoderPath:
         if self.compare is not None:
             self.compare["hold"].slot = None
             self.compare = None
+        if self.inbox and self.inbox[0].dropped:
+            self._log_dropped(self.inbox[0])
         for beat in self.inbox:
             if not beat.started:
                 beat.started = True
