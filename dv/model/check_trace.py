@@ -521,7 +521,8 @@ class Checker:
 
         # Steps enter the decoder one per cycle across frame boundaries. A lost descriptor may hold one slot
         # for its comparison, and the steps behind it then carry that slot in their wait.
-        lost_slots = {record.done_cycle for record in self.dec.records_seen if record.status & pm.ST_LOST}
+        lost_slots = {record.done_cycle - pm.LOST_DONE for record in self.dec.records_seen
+                      if record.status & pm.ST_LOST}
         steps = sorted((step for frame in self.dec.frames for step in frame.steps), key=lambda step: step.slot)
         owed = {}
         carried = 0

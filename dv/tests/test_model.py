@@ -366,7 +366,8 @@ def test_encoder_reset():
     cfg, code = load("m32_default_s1", 32, lanes=1)
     for reset, kept in ((100, []), (101, ["P"]), (102, ["P", "Q"])):
         enc = pm.EncoderPath(cfg)
-        records = {name: enc.push(pm.Descriptor(0, 1, 0, 0, 1, tag, code, True, 0)) for name, tag in (("P", 1), ("Q", 2))}
+        records = {name: enc.push(pm.Descriptor(0, 1, 0, 0, 1, tag, code, True, 0))
+                   for name, tag in (("P", 1), ("Q", 2))}
         enc.half_taken(100, pm.Half(0, eof=1, record=records["P"]))
         enc.half_taken(100, pm.Half(0, eof=1, record=records["Q"]), second=True)
         enc.release(reset - 1)
