@@ -102,6 +102,7 @@ module pfc_rmrx #(
     logic               match_next;   // the same for the entry behind that head
     logic               behind_next;
     logic [SKIP_W-1:0]  skipped;      // stale beats skipped in the RAM after this half
+    logic               dead;         // its frame start found no open descriptor
   } half_t;
 
   // Decision of one cycle toward the output stages
@@ -207,6 +208,7 @@ module pfc_rmrx #(
       .ahead_behind_next(ahead_behind_next),
       .stored_beats     (stored_beats),
       .stored_clear     (stored_clear),
+      .compare_empty    (compare_empty),
       .head_valid       (dec_head_valid),
       .head_tag         (dec_head.tag),
       .next_valid       (dec_next_valid),
@@ -246,7 +248,8 @@ module pfc_rmrx #(
   logic [PERIOD_W-1:0] start_period;
   logic [TAIL_W-1:0] tail_now;
   logic [TAIL_W-1:0] head_tail;
-  logic compare_ok;  // the registered tag comparisons refer to this head
+  logic compare_ok;  // the registered tag comparisons found an open descriptor
+  logic compare_empty;
   logic lost_ahead;
   logic lost_second;
   logic [WIN_W-1:0] drop_end;
@@ -272,6 +275,7 @@ module pfc_rmrx #(
       .code           (code),
       .dec_head_record(dec_head_record),
       .dec_head_fresh (dec_head_fresh),
+      .dec_next_fresh (dec_next_fresh),
       .dec_head_active(dec_head_active),
       .dec_head_offset(dec_head_offset),
       .start_phase    (start_phase),
@@ -397,6 +401,7 @@ module pfc_rmrx #(
       .beyond_behind     (ahead_behind),
       .beyond_behind_next(ahead_behind_next),
       .compare_ok        (compare_ok),
+      .compare_empty     (compare_empty),
       .lost_ahead        (lost_ahead),
       .lost_second       (lost_second),
       .drop_end          (drop_end),

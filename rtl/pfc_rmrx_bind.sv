@@ -58,7 +58,8 @@ module pfc_rmrx_bind #(
     input logic beyond_behind,
     input logic beyond_behind_next,
 
-    output logic compare_ok,  // the registered comparisons refer to this head
+    output logic compare_ok,  // the registered comparisons found an open descriptor
+    output logic compare_empty,  // they found none, so every held frame start has none
     output logic lost_ahead,
     output logic lost_second,
     output logic [$clog2(WINDOW+1)-1:0] drop_end,  // first half after the drop run
@@ -94,10 +95,22 @@ module pfc_rmrx_bind #(
 
   // COMPARISON AGE
   // The tag comparisons stored with the halves were made on the head and the
-  // entry behind it in the previous cycle. After a take that entry is the
-  // head, so its comparisons are used, and they do not hold when it was not
-  // there yet. Nor do they after a descriptor reaches an empty queue.
-  assign compare_ok = took_q ? next_seen_q : (head_seen_q == head_valid);
+  // entry behind it in the previous cycle, the decision cycle of the slot
+  // before. After a take that entry is the head, so its comparisons are used.
+  // A descriptor takes part only when it was shown a cycle earlier still,
+  // which opens it four slots after its push. An entry that a pop in the
+  // previous cycle brought up from behind the two shown ones is taken as
+  // open, because its age is not seen here. When the comparisons found no
+  // open descriptor, every frame start held now had its comparison in that
+  // slot and has none, so pfc_rmrx_buf marks it dead and a descriptor shown
+  // later never binds it.
+  logic head_seen_qq;
+  logic next_seen_qq;
+  logic took_qq;
+
+  assign compare_ok = took_q ? (took_qq ? next_seen_q : next_seen_qq) :
+      (took_qq ? next_seen_qq : head_seen_qq);
+  assign compare_empty = !compare_ok;
 
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
@@ -105,6 +118,12 @@ module pfc_rmrx_bind #(
       if (took_q) begin
         window[i].match  = window_q[i].match_next;
         window[i].behind = window_q[i].behind_next;
+      end
+      if (window_q[i].dead) begin
+        window[i].match = 1'b0;
+        window[i].behind = 1'b0;
+        window[i].match_next = 1'b0;
+        window[i].behind_next = 1'b0;
       end
     end
   end
@@ -114,14 +133,23 @@ module pfc_rmrx_bind #(
       head_seen_q <= 1'b0;
       next_seen_q <= 1'b0;
       took_q <= 1'b1;
+      head_seen_qq <= 1'b0;
+      next_seen_qq <= 1'b0;
+      took_qq <= 1'b1;
     end else if (srst) begin
       head_seen_q <= 1'b0;
       next_seen_q <= 1'b0;
       took_q <= 1'b1;
+      head_seen_qq <= 1'b0;
+      next_seen_qq <= 1'b0;
+      took_qq <= 1'b1;
     end else begin
       head_seen_q <= head_valid;
       next_seen_q <= next_valid;
       took_q <= take;
+      head_seen_qq <= head_seen_q;
+      next_seen_qq <= next_seen_q;
+      took_qq <= took_q;
     end
   end
 
@@ -157,18 +185,15 @@ module pfc_rmrx_bind #(
   mask_t ends_took_mask;  // and behind one that binds in the cycle after a take
   mask_t behind_mask;
   mask_t first_hot[1:STARTS];  // first frame start from the start on
-  mask_t any_hot[1:STARTS];  // the frame start after it
   mask_t end_hot[1:STARTS];  // the first one after it that ends the run
   mask_t next_hot[1:STARTS];  // the same behind a frame that binds now
   mask_t took_hot[1:STARTS];
   mask_t desc_hot[1:STARTS];  // the first one that meets a descriptor
   logic [WIN_W-1:0] first_index[1:STARTS];
-  logic [WIN_W-1:0] any_index[1:STARTS];
   logic [WIN_W-1:0] end_index[1:STARTS];
   logic [WIN_W-1:0] next_index[1:STARTS];
   logic [WIN_W-1:0] took_index[1:STARTS];
   logic [WIN_W-1:0] run_first[1:STARTS];  // first half after a run that ends there
-  logic [WIN_W-1:0] run_any[1:STARTS];
   logic [WIN_W-1:0] run_end[1:STARTS];
   logic [WIN_W-1:0] run_next[1:STARTS];
   logic [WIN_W-1:0] run_took[1:STARTS];
@@ -182,26 +207,23 @@ module pfc_rmrx_bind #(
       sof_mask[i] = held_mask[i] && window[i].sof;
       desc_mask[i] = sof_mask[i] && (window[i].match || window[i].behind);
       ends_mask[i] = sof_mask[i] && !(compare_ok && !window[i].match && !window[i].behind);
-      ends_next_mask[i] = sof_mask[i] && (window_q[i].match_next || window_q[i].behind_next);
-      ends_took_mask[i] = sof_mask[i] && window_q[i].behind_next;
+      ends_next_mask[i] = sof_mask[i] && (window[i].match_next || window[i].behind_next);
+      ends_took_mask[i] = sof_mask[i] && window[i].behind_next;
       behind_mask[i] = window[i].behind;
     end
     for (int start = 1; start <= STARTS; start++) begin
       mask_t from;
       from = sof_mask & ~mask_t'((1 << start) - 1);
       first_hot[start] = lowest(from);
-      any_hot[start] = lowest(from & ~first_hot[start]);
       end_hot[start] = lowest(from & ~first_hot[start] & ends_mask);
       next_hot[start] = lowest(from & ~first_hot[start] & ends_next_mask);
       took_hot[start] = lowest(from & ~first_hot[start] & ends_took_mask);
       desc_hot[start] = lowest(desc_mask & ~mask_t'((1 << start) - 1));
       first_index[start] = index_of(first_hot[start], window_count_q);
-      any_index[start] = index_of(any_hot[start], window_count_q);
       end_index[start] = index_of(end_hot[start], window_count_q);
       next_index[start] = index_of(next_hot[start], window_count_q);
       took_index[start] = index_of(took_hot[start], window_count_q);
       run_first[start] = (first_index[start] > WIN_W'(start)) ? first_index[start] : WIN_W'(start);
-      run_any[start] = (any_index[start] > WIN_W'(start)) ? any_index[start] : WIN_W'(start);
       run_end[start] = (end_index[start] > WIN_W'(start)) ? end_index[start] : WIN_W'(start);
       run_next[start] = (next_index[start] > WIN_W'(start)) ? next_index[start] : WIN_W'(start);
       run_took[start] = (took_index[start] > WIN_W'(start)) ? took_index[start] : WIN_W'(start);
@@ -253,15 +275,16 @@ module pfc_rmrx_bind #(
   // to the next frame start, so a long frame's excess costs no step cycle. A
   // frame start that has no descriptor is dropped in the same way, and so
   // are the frames with no descriptor right behind it. A frame start behind
-  // a frame that binds now meets the entry behind the head next. That entry
-  // is not open yet when it was not shown in the previous cycle. After a take
-  // in the previous cycle it was two behind the head and not compared, but
-  // tags follow the queue order, so a frame start that is not behind the
-  // entry now binding has no descriptor.
+  // a frame that binds now meets the entry behind the head next. After a take
+  // in the previous cycle that entry was two behind the head and not
+  // compared, but tags increase along the queue, so a frame start that is not
+  // behind the entry now binding has no descriptor. Any other one is left to
+  // the next cycle's comparisons, because whether an entry follows is not
+  // known from registers.
   always_comb begin
     ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
     if (bind_now && took_q) begin
-      ahead_nodesc = ahead_valid && (!next_valid || !ahead_behind_next);
+      ahead_nodesc = ahead_valid && !ahead_behind_next;
     end else if (bind_now) begin
       ahead_nodesc = ahead_valid && (!next_seen_q || (!ahead_match_next && !ahead_behind_next));
     end else begin
@@ -272,8 +295,7 @@ module pfc_rmrx_bind #(
   // A frame that binds now takes the head, so the run behind it ends at the
   // first frame start that meets the entry behind the head, as compared in
   // the previous cycle. After a take in the previous cycle it ends at the
-  // first frame start behind the entry now binding, or at the second frame
-  // start when no entry follows it.
+  // first frame start behind the entry now binding.
   always_comb begin
     logic [2:0] start;
     start = step_ends ? step_halves : 3'(skip_count) + 3'd1;
@@ -284,12 +306,9 @@ module pfc_rmrx_bind #(
     end else if (bind_now && !took_q) begin
       drop_end = run_next[start];
       through_open = (next_hot[start] == '0);
-    end else if (bind_now && next_valid) begin
+    end else if (bind_now) begin
       drop_end = run_took[start];
       through_open = (took_hot[start] == '0);
-    end else if (bind_now) begin
-      drop_end = run_any[start];
-      through_open = (any_hot[start] == '0);
     end else begin
       drop_end = run_end[start];
       through_open = (end_hot[start] == '0);

@@ -20,6 +20,7 @@ module pfc_rmrx_buf #(
     input logic                                  s_llr_tvalid,
 
     // Descriptor head and the entry behind it, compared with every held frame start
+    input logic                      compare_empty,  // the comparisons acted on found none
     input logic                      head_valid,
     input logic [pfc_pkg::TAG_W-1:0] head_tag,
     input logic                      next_valid,
@@ -170,6 +171,8 @@ module pfc_rmrx_buf #(
   logic [1:0] read_count;
   logic [1:0] bypass_size;
   logic [WIN_W+1:0] window_need;
+  logic [WIN_W+1:0] window_over;  // halves that a read or bypass needs consumed
+  logic window_room;
 
   // OCCUPANCY
   // A beat is held until all its halves are consumed, and a step is consumed
@@ -342,13 +345,20 @@ module pfc_rmrx_buf #(
   assign stored = (buf_level_q != '0) || read_pending_q;
 
   // INPUT BUFFER
-  // A read or a bypass is started only when its halves fit even if nothing
-  // is consumed meanwhile, so the window never overflows. Words that are
-  // skipped in this cycle do not hold back a bypass.
+  // A read or a bypass is started only when its halves fit after this
+  // cycle's consume, so the window never overflows. Consume counts because a
+  // drop run can empty a full window, and the steps behind it must not wait
+  // for a refill. The compare with consume is a few bits wide and drives only
+  // enables. The RAM write is decided without it and may go to a word that
+  // is not kept. Words that are skipped in this cycle do not hold back a
+  // bypass.
   assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
+  assign window_over = (window_need > (WIN_W + 2)'(WINDOW)) ? window_need - (WIN_W + 2)'(WINDOW) :
+      '0;
+  assign window_room = ((WIN_W + 2)'(consume) >= window_over);
   assign ram_empty = (buf_level_q == RAM_LEVEL_W'(skip_words));
-  assign buf_read = !srst && !ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign bypass = accept && ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
+  assign buf_read = !srst && !ram_empty && window_room;
+  assign bypass = accept && ram_empty && window_room;
   assign buf_write = accept && !bypass;
   // The RAM takes every beat that would be stored, before the drop decision,
   // and only the write pointer waits for it. A dropped beat lands in the free
@@ -383,6 +393,7 @@ module pfc_rmrx_buf #(
 
   // STALE FRAMES IN THE RAM
   logic [1:0] arrive_sof_half;
+  logic [1:0] read_dead;  // per half of the word read in the last cycle
 
   assign arrive_sof_half = {
     arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial, arrive_q[1].ctrl.user.sof[0]
@@ -396,6 +407,7 @@ module pfc_rmrx_buf #(
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
+      .compare_empty    (compare_empty),
       .head_valid       (head_valid),
       .head_tag         (head_tag),
       .next_valid       (next_valid),
@@ -413,6 +425,7 @@ module pfc_rmrx_buf #(
       .skip_words       (skip_words),
       .skip_sof         (skip_sof),
       .read_addr        (read_addr),
+      .read_dead        (read_dead),
       .ahead_valid      (ahead_valid),
       .ahead_behind     (ahead_behind),
       .ahead_behind_next(ahead_behind_next)
@@ -528,7 +541,7 @@ module pfc_rmrx_buf #(
 
   // UNPACK WINDOW
   function automatic half_t make_half(input beat_ctrl_t ctrl, input logic second,
-                                      input logic entered);
+                                      input logic entered, input logic dead);
     half_t half;
     half.index = ctrl.index + INDEX_W'(second);
     half.sof = ctrl.user.sof[second];
@@ -539,13 +552,14 @@ module pfc_rmrx_buf #(
     half.beat_last = second || ctrl.user.partial;
     half.entered = entered;
     half.skipped = '0;
+    half.dead = dead;
     return with_compare(half);
   endfunction
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(read_ctrl, k[0], 1'b0);
-      bypass_half[k] = make_half(write_ctrl, k[0], 1'b1);
+      read_half[k]   = make_half(read_ctrl, k[0], 1'b0, read_dead[k] || compare_empty);
+      bypass_half[k] = make_half(write_ctrl, k[0], 1'b1, 1'b0);
     end
     read_count = !read_pending_q ? 2'd0 : read_ctrl.user.partial ? 2'd1 : 2'd2;
     bypass_size = arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
@@ -564,6 +578,7 @@ module pfc_rmrx_buf #(
     for (int i = 0; i < WINDOW; i++) begin
       window_compare[i] = with_compare(window_q[i]);
       window_compare[i].entered = 1'b0;
+      window_compare[i].dead = window_q[i].dead || compare_empty;
     end
   end
 

@@ -12,6 +12,7 @@ module pfc_rmrx_fsq #(
     input logic srst,
 
     // Descriptor head and the entry behind it
+    input logic                      compare_empty,  // the comparisons acted on found none
     input logic                      head_valid,
     input logic [pfc_pkg::TAG_W-1:0] head_tag,
     input logic                      next_valid,
@@ -33,6 +34,7 @@ module pfc_rmrx_fsq #(
     output logic [LEVEL_W-1:0] skip_words,
     output logic               skip_sof,    // a skipped word holds a frame start
     output logic [  PTR_W-1:0] read_addr,
+    output logic [        1:0] read_dead,   // of the word read in the last cycle
 
     // First frame start past the window that can meet a descriptor, a cycle late
     output logic ahead_valid,
@@ -65,9 +67,12 @@ module pfc_rmrx_fsq #(
 
   // FRAME STARTS PER WORD
   // A frame start older than a valid head can never meet a descriptor,
-  // because the head only moves on to later tags. Its stale flag is
-  // therefore sticky and refreshed on the head of every cycle. A frame start
-  // in the RAM cannot be bound, so its own descriptor never turns it stale.
+  // because pushed tags increase and the head only moves on to later ones.
+  // Its stale flag is therefore sticky and refreshed on the head of every
+  // cycle. A frame start in the RAM cannot be bound, so its own descriptor
+  // never turns it stale. Every stored frame start also turns stale when
+  // the comparisons found no open descriptor, since that was its own
+  // comparison.
   logic [DEPTH-1:0][1:0] sof_q;
   logic [DEPTH-1:0][1:0][TAG_W-1:0] tag_q;
   logic [DEPTH-1:0][1:0] stale_q;
@@ -91,7 +96,8 @@ module pfc_rmrx_fsq #(
     end else begin
       for (int w = 0; w < DEPTH; w++) begin
         for (int h = 0; h < 2; h++) begin
-          stale_q[w][h] <= stale_q[w][h] || older(tag_q[w][h], head_valid, head_tag);
+          stale_q[w][h] <= stale_q[w][h] || older(tag_q[w][h], head_valid, head_tag) ||
+              compare_empty;
         end
       end
       if (write) begin
@@ -143,6 +149,14 @@ module pfc_rmrx_fsq #(
   assign read_addr  = advance(read_word, skip_words);
   assign read_sof   = sof_q[read_addr];
   assign read_stale = stale_q[read_addr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_dead <= '0;
+    end else if (read) begin
+      read_dead <= read_stale | {2{compare_empty}};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -23,6 +23,7 @@ module pfc_rmrx_step #(
     // verilator lint_on UNUSEDSIGNAL
     input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] dec_head_record,
     input logic dec_head_fresh,
+    input logic dec_next_fresh,
     input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
     input logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
 
@@ -240,8 +241,12 @@ module pfc_rmrx_step #(
   logic [T_W-1:0] head_period_len_q;
   logic [T_W-1:0] next_period_len_q;
   logic [T_W-1:0] head_period_len;
+  logic head_fresh_q;
+  logic next_fresh_q;
+  logic head_fresh;  // decides the run start, which the slot check reads
 
   assign head_need_v = took_q ? next_need_v_q : head_need_v_q;
+  assign head_fresh = took_q ? next_fresh_q : head_fresh_q;
   assign head_period_len = took_q ? next_period_len_q : head_period_len_q;
   assign punct_later = punct_after(punct_after(punct_q, frame_rate_q), frame_rate_q);
   assign bound_later_need_v = code[frame_slot_q].punct[frame_rate_q][punct_later];
@@ -255,7 +260,11 @@ module pfc_rmrx_step #(
       bound_period_len_q <= '0;
       head_period_len_q <= '0;
       next_period_len_q <= '0;
+      head_fresh_q <= 1'b0;
+      next_fresh_q <= 1'b0;
     end else begin
+      head_fresh_q <= dec_head_fresh;
+      next_fresh_q <= dec_next_fresh;
       head_need_v_q <= first_need_v(dec_head.slot, dec_head.rate, code);
       next_need_v_q <= first_need_v(dec_next.slot, dec_next.rate, code);
       head_period_len_q <= code[dec_head.slot].t;
@@ -413,7 +422,7 @@ module pfc_rmrx_step #(
       f_phase = start_phase;
       f_period = start_period;
       f_first = 1'b1;
-      f_fresh = dec_head_fresh;
+      f_fresh = head_fresh;
     end else begin
       f_slot = frame_slot_q;
       f_rate = frame_rate_q;
@@ -600,7 +609,7 @@ module pfc_rmrx_step #(
         frame_active_q <= dec_head_active;
         frame_offset_q <= dec_head_offset;
         lost_break_q <= 1'b0;
-        if (dec_head_fresh) begin
+        if (head_fresh) begin
           broken_q <= 1'b0;
         end
       end
@@ -624,7 +633,7 @@ module pfc_rmrx_step #(
         end
       end else if (bind_now) begin
         frame_first_q <= 1'b1;
-        frame_fresh_q <= dec_head_fresh;
+        frame_fresh_q <= head_fresh;
       end
 
       state_q <= state_next;
@@ -744,6 +753,10 @@ module pfc_rmrx_step #(
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |->
       head_need_v == table_head_need_v)
   else $error("pfc_rmrx_step: registered need-v bits of the head differ from the table");
+
+  a_head_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_now |-> head_fresh == dec_head_fresh)
+  else $error("pfc_rmrx_step: registered fresh bit of the head differs from the head");
 
   a_end_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
