@@ -20,6 +20,11 @@ module tb_pfc_rmrx;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
   localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
+  // A descriptor pushed at edge e takes part in the comparisons of slot
+  // e + OPEN_AFTER and later, and the descriptor queue of pfc_sched shows it
+  // on the head interface from cycle e + QUEUE_DELAY.
+  localparam int OPEN_AFTER = 4;
+  localparam int QUEUE_DELAY = 6;
   localparam int OWED_DELAY = 8;  // first soft reset cycle to the first count of beats it finds
 
   typedef pfc_types#(CFG)::desc_t desc_t;
@@ -57,6 +62,7 @@ module tb_pfc_rmrx;
     int    stale_count;   // further frames with stale tags sent ahead of this one
     int    stale_steps;   // their length in steps, 0 for 1 to 5
     int    pause;         // idle cycles ahead of its halves and those of its stale frames
+    int    push;          // edge of the descriptor push
   } frame_t;
 
   typedef struct {
@@ -267,6 +273,7 @@ module tb_pfc_rmrx;
       f.stale_count = 0;
       f.stale_steps = 0;
       f.pause = 0;
+      f.push = -1000000;
       if ($urandom_range(99) < error_pct) begin
         f.fate = fate_e'(1 + $urandom_range(3));
         if (!allow_lost && f.fate == FATE_LOST) f.fate = FATE_LONG;
@@ -311,6 +318,7 @@ module tb_pfc_rmrx;
     f.stale_count = 0;
     f.stale_steps = 0;
     f.pause = 0;
+    f.push = -1000000;
     frames.push_back(f);
   endtask
 
@@ -526,10 +534,11 @@ module tb_pfc_rmrx;
   // Steps are taken in stream order, each with the arrival cycle of its last
   // LLR, and the buffer occupancy follows from the slots given so far. Beyond
   // the slot rule the model applies the rules that the descriptor head
-  // imposes: at most one descriptor take per slot, the compares of a frame start
-  // begin in the slot in which its beat arrives at the earliest, a frame is
-  // bound in the slot of its first step, and a frame with no complete step
-  // or a close that no first step carries takes a slot of its own.
+  // imposes: at most one descriptor take per slot, the comparisons of a frame
+  // start run in fixed slots whatever the buffer holds and see only the
+  // descriptors open in them, a frame is bound in the slot of its first step,
+  // and a frame with no complete step or a close that no first step carries
+  // takes a slot of its own.
   typedef struct {
     int cycle;
     int last_slot_of_beat;  // latest slot of a step with an LLR in the beat
@@ -568,6 +577,7 @@ module tb_pfc_rmrx;
     half_t pend_half;
     int u_beat;
     int lost_count;
+    int compare_slot;
     bit dead;
     int last_take_two_step;  // rate and code slot of a two-step frame bound by the last take, or -1
 
@@ -721,7 +731,11 @@ module tb_pfc_rmrx;
           end
           mode = 2;
           lost_count = 0;
-          while (head < frames.size()) begin
+          // The frame start is compared in consecutive slots from the one
+          // before its beat or the slot of the last take, whichever is later,
+          // and a comparison sees only the descriptors open in its slot.
+          compare_slot = (cycle - 1 > head_free - TAKE_SPACING) ? cycle - 1 : head_free - TAKE_SPACING;
+          while (head < frames.size() && frames[head].push + OPEN_AFTER <= compare_slot) begin
             int distance;
             distance = (x.tag - int'(frames[head].desc.tag)) & 16'hffff;
             if (distance == 0) begin
@@ -765,6 +779,7 @@ module tb_pfc_rmrx;
               end
               broken = 1'b1;
               head++;
+              compare_slot++;
             end else begin
               break;
             end
@@ -1083,8 +1098,14 @@ module tb_pfc_rmrx;
     end
   endtask
 
+  // A descriptor is shown from QUEUE_DELAY cycles after its push, and the
+  // head interface is shown for the cycle after this edge.
+  function automatic bit shown(int index);
+    return index < frames.size() && cycle + 1 >= frames[index].push + QUEUE_DELAY;
+  endfunction
+
   task automatic show_head(int index);
-    dec_head_valid <= (index < frames.size());
+    dec_head_valid <= shown(index);
     dec_head <= '0;
     dec_head_record <= '0;
     dec_head_fresh <= 1'b0;
@@ -1092,7 +1113,7 @@ module tb_pfc_rmrx;
     dec_head_len_periods <= '0;
     dec_head_active <= '0;
     dec_head_offset <= '0;
-    if (index < frames.size()) begin
+    if (shown(index)) begin
       frame_t f;
       int t;
       f = frames[index];
@@ -1107,11 +1128,11 @@ module tb_pfc_rmrx;
     end
 
     // Entry behind the head
-    dec_next_valid <= (index + 1 < frames.size());
+    dec_next_valid <= shown(index) && shown(index + 1);
     dec_next <= '0;
     dec_next_fresh <= 1'b0;
     dec_next_len_mod <= '0;
-    if (index + 1 < frames.size()) begin
+    if (shown(index) && shown(index + 1)) begin
       frame_t f;
       f = frames[index+1];
       dec_next <= f.desc;
@@ -1418,8 +1439,13 @@ module tb_pfc_rmrx;
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
     DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
     DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
-    DIR_BUFFER_LIMIT   // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_PINNED_PUSH    // a frame behind a held backlog and a lost descriptor, its own pushed late
   } directed_e;
+
+  // Edges of the push of D, relative to the beat of F's frame start
+  localparam int PUSH_FIRST = -6;
+  localparam int PUSH_LAST = 10;
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
   localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
@@ -1580,6 +1606,21 @@ module tb_pfc_rmrx;
           end
         end
       end
+      DIR_PINNED_PUSH: begin
+        // Frame A is held behind eight lost descriptors, so its last steps
+        // take slots after the beat of the frame start of F. Only the lost
+        // descriptor Y is queued ahead of D, the descriptor of F, which each
+        // group pushes at another edge around that beat.
+        for (int offset = PUSH_FIRST; offset <= PUSH_LAST; offset++) begin
+          for (int i = 0; i < 8; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          frames[$-7].pause = 4 * depth;
+          add_frame(3, 14, 1'b0, $urandom_range(1), FATE_NORMAL);
+          add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b0, 0, FATE_LOST);
+          add_frame(3, 2, 1'b1, 0, FATE_NORMAL);
+        end
+      end
       DIR_LOST_RATE: begin
         for (int group = 0; group < 30; group++) begin
           int lost_rate;
@@ -1652,10 +1693,12 @@ module tb_pfc_rmrx;
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
       default: make_beats(start, 10, 2, 3, 0);
     endcase
+    if (kind == DIR_PINNED_PUSH) set_pushes();
     run_model(start);
     dump_stream();
     start_run();
     finish(name);
+    if (kind == DIR_PINNED_PUSH) check_pushes();
 
     // Each directed stream must reach the case it was written for.
     if (kind == DIR_CAPACITY && capacity_edges == 0) begin
@@ -1730,6 +1773,56 @@ module tb_pfc_rmrx;
     srst <= 1'b0;
     frames.delete();
     repeat (2) @(posedge clk);
+  endtask
+
+  // F follows the lost Y, which follows A.
+  function automatic bit pinned_frame(int index);
+    return index > 1 && frames[index].fate == FATE_NORMAL && frames[index-1].fate == FATE_LOST &&
+        frames[index-2].fate == FATE_NORMAL;
+  endfunction
+
+  // D is the last descriptor of each group of the pushed stream. It is
+  // pushed at its group's offset from the beat that holds the frame start of
+  // F, and every later descriptor no earlier, because pushes keep queue order.
+  task automatic set_pushes();
+    int offset;
+    offset = PUSH_FIRST;
+    foreach (frames[i]) begin
+      if (i > 0 && frames[i].push < frames[i-1].push) frames[i].push = frames[i-1].push;
+      if (pinned_frame(i)) begin
+        foreach (beats[b]) begin
+          if ((beats[b].user[1] && beats[b].user[7+:TAG_W] == frames[i].desc.tag) ||
+              (beats[b].user[2] && !beats[b].user[0] &&
+               beats[b].user[7+TAG_W+:TAG_W] == frames[i].desc.tag)) begin
+            frames[i].push = beats[b].cycle + offset;
+            break;
+          end
+        end
+        offset++;
+      end
+    end
+    if (offset != PUSH_LAST + 1) error($sformatf("%0d pushed groups built", offset - PUSH_FIRST));
+  endtask
+
+  // Both outcomes must come up across the push edges: F bound to D, and F
+  // dropped with D left for the next group to find lost.
+  task automatic check_pushes();
+    int bound;
+    int dropped;
+    bound   = 0;
+    dropped = 0;
+    foreach (frames[i]) begin
+      bit seen;
+      if (!pinned_frame(i)) continue;
+      seen = 1'b0;
+      foreach (expected[e]) begin
+        if (!expected[e].close && expected[e].ctx.tag == frames[i].desc.tag) seen = 1'b1;
+      end
+      if (seen) bound++;
+      else dropped++;
+    end
+    $display("%s: F bound in %0d groups, dropped in %0d", scenario, bound, dropped);
+    if (bound == 0 || dropped == 0) error("the pushed stream did not give both outcomes");
   endtask
 
   // The model must keep or drop the beats of each frame of the capacity
@@ -2002,6 +2095,7 @@ module tb_pfc_rmrx;
                    variant);
     end
     run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
+    run_directed("pinned_push", DIR_PINNED_PUSH, 1'b1, PACE_LINE);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
