@@ -74,9 +74,6 @@ module pfc_rmrx #(
   // in the window beyond them and the halves of the steps being read.
   localparam int unsigned HALVES = 64;
   localparam int unsigned INDEX_W = $clog2(HALVES);
-  localparam int unsigned STORED_W = $clog2(
-      CFG.llr_buf_depth + 6
-  );  // beats in the RAM and the read
   localparam int unsigned SKIP_W = $clog2(CFG.llr_buf_depth + 5);  // beats skipped in the RAM
   localparam int unsigned TAG_W = pfc_pkg::TAG_W;
   localparam int unsigned TAIL_W = pfc_pkg::TAIL_W;
@@ -148,20 +145,10 @@ module pfc_rmrx #(
   logic [WIN_W-1:0] window_count_q;
   logic [WIN_W-1:0] consume;
   logic drop_beat;
-  logic bound_open;
-  logic [2:0] bound_need_v;
-  logic [3:0] flight_valid;
-  logic [3:0] flight_sof;
-  logic [3:0] flight_eof;
-  logic [7:0] flight_head;
-  logic [7:0] flight_next;
-  logic stored;
   logic [SKIP_W-1:0] skip_free;
   logic ahead_valid;
   logic ahead_behind;
   logic ahead_behind_next;
-  logic [STORED_W-1:0] stored_beats;
-  logic stored_clear;
   logic store_write;
   logic store_partial;
   logic [INDEX_W-1:0] store_index;
@@ -186,8 +173,6 @@ module pfc_rmrx #(
       .window_q         (window_q),
       .window_count_q   (window_count_q),
       .consume          (consume),
-      .bound_open       (bound_open),
-      .present_need_v   (bound_need_v[0]),
       .drop_beat        (drop_beat),
       .store_write      (store_write),
       .store_partial    (store_partial),
@@ -195,18 +180,10 @@ module pfc_rmrx #(
       .store_llr        (store_llr),
       .store_mrk        (store_mrk),
       .store_arrival    (store_arrival),
-      .flight_valid     (flight_valid),
-      .flight_sof       (flight_sof),
-      .flight_eof       (flight_eof),
-      .flight_head      (flight_head),
-      .flight_next      (flight_next),
-      .stored           (stored),
       .skip_free        (skip_free),
       .ahead_valid      (ahead_valid),
       .ahead_behind     (ahead_behind),
       .ahead_behind_next(ahead_behind_next),
-      .stored_beats     (stored_beats),
-      .stored_clear     (stored_clear),
       .head_valid       (dec_head_valid),
       .head_tag         (dec_head.tag),
       .next_valid       (dec_next_valid),
@@ -221,10 +198,6 @@ module pfc_rmrx #(
   logic [1:0] skip_count;
   logic nodesc_skip;
   logic state_nodesc;
-  logic nodesc_open;
-  logic [2:0] bound_left;
-  logic [5:0] desc_need_v;
-  logic chain_break;
   logic go_nodesc;
   logic drop_g0;
   logic drop_take;
@@ -292,12 +265,6 @@ module pfc_rmrx #(
       .skip_count     (skip_count),
       .nodesc_skip    (nodesc_skip),
       .state_nodesc   (state_nodesc),
-      .nodesc_open    (nodesc_open),
-      .bound_open     (bound_open),
-      .bound_need_v   (bound_need_v),
-      .bound_left     (bound_left),
-      .desc_need_v    (desc_need_v),
-      .chain_break    (chain_break),
       .go_nodesc      (go_nodesc),
       .drop_g0        (drop_g0),
       .drop_take      (drop_take),
@@ -348,10 +315,9 @@ module pfc_rmrx #(
   );
 
   pfc_rmrx_bind #(
-      .half_t  (half_t),
-      .WINDOW  (WINDOW),
-      .SKIP_W  (SKIP_W),
-      .STORED_W(STORED_W)
+      .half_t(half_t),
+      .WINDOW(WINDOW),
+      .SKIP_W(SKIP_W)
   ) u_bind (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -375,23 +341,6 @@ module pfc_rmrx #(
       .bound_ends        (bound_ends),
       .step_halves       (step_halves),
       .consume           (consume),
-      .nodesc_open       (nodesc_open),
-      .bound_open        (bound_open),
-      .bound_need_v      (bound_need_v),
-      .bound_left        (bound_left),
-      .make_step         (make_step),
-      .desc_need_v       (desc_need_v),
-      .chain_break       (chain_break),
-      .head_fresh        (dec_head_fresh),
-      .next_fresh        (dec_next_fresh),
-      .flight_valid      (flight_valid),
-      .flight_sof        (flight_sof),
-      .flight_eof        (flight_eof),
-      .flight_head       (flight_head),
-      .flight_next       (flight_next),
-      .stored            (stored),
-      .stored_beats      (stored_beats),
-      .stored_clear      (stored_clear),
       .skip_free         (skip_free),
       .beyond_valid      (ahead_valid),
       .beyond_behind     (ahead_behind),

@@ -29,8 +29,6 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
-    input logic bound_open,
-    input logic present_need_v,  // the present step of the bound frame has a v half
 
     output logic drop_beat,  // counts as OVERRUN
 
@@ -41,18 +39,6 @@ module pfc_rmrx_buf #(
     output logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr,
     output logic [                           1:0] store_mrk,
     output logic [                    TIME_W-1:0] store_arrival,
-
-    // Stored beats ahead of the first frame start or cut, for the NO_DESC count
-    output logic [$clog2(CFG.llr_buf_depth+6)-1:0] stored_beats,
-    output logic                                   stored_clear,  // no stored beat has either
-
-    // Halves in the arrival stages, the older beat first
-    output logic [3:0] flight_valid,
-    output logic [3:0] flight_sof,
-    output logic [3:0] flight_eof,
-    output logic [7:0] flight_head,   // behind and match bits of each half
-    output logic [7:0] flight_next,   // the same for the entry behind the head
-    output logic       stored,        // the buffer RAM holds a beat or one is being read
 
     // Skipped stale beats freed in the last cycle, for the NO_DESC count
     output logic [$clog2(CFG.llr_buf_depth+5)-1:0] skip_free,
@@ -235,6 +221,7 @@ module pfc_rmrx_buf #(
   assign frees_oldest = window_q[0].beat_last ? (consume != '0) : (consume > WIN_W'(1));
   assign drop = decide && full && !frees_oldest;
   assign accept = decide && !drop;
+  assign drop_beat = drop;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
@@ -272,74 +259,6 @@ module pfc_rmrx_buf #(
       end
     end
   end
-
-  // DROPS AT A SOFT RESET
-  // Beats in the arrival stages when a soft reset starts were taken before
-  // it, so they are still decided for OVERRUN. The younger one is decided a
-  // cycle later on copies of the counts, with the next step of the bound
-  // frame as its consume, because the step logic is reset by then. window_q
-  // is not reset and still holds the oldest beat.
-  logic reset_decide;
-  logic reset_drop;
-  logic younger_sof;
-  logic younger_drop;
-  logic rest_valid_q;  // the younger beat waits for its decision
-  logic [COUNT_W-1:0] rest_held_q;
-  logic rest_kept_q;  // the older beat was kept
-  logic [COUNT_W-1:0] rest_finished_q;
-  logic [WIN_W-1:0] rest_count_q;  // window halves
-  logic rest_bound_q;
-  logic rest_full;
-  logic rest_step;
-  logic rest_frees;
-
-  assign reset_decide = arrive_valid_q[1] && srst && (!dead_q || arrive_sof);
-  assign reset_drop = reset_decide && full && !frees_oldest;
-  assign younger_sof = arrive_q[0].ctrl.user.sof[0] ||
-      (arrive_q[0].ctrl.user.sof[1] && !arrive_q[0].ctrl.user.partial);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rest_valid_q <= 1'b0;
-      rest_held_q <= '0;
-      rest_kept_q <= 1'b0;
-      rest_finished_q <= '0;
-      rest_count_q <= '0;
-      rest_bound_q <= 1'b0;
-    end else begin
-      rest_valid_q <= srst && arrive_valid_q[0] &&
-          (younger_sof || (reset_decide ? !reset_drop : !dead_q));
-      rest_held_q <= held_before;
-      rest_kept_q <= reset_decide && !reset_drop;
-      rest_finished_q <= finished_now;
-      rest_count_q <= count_base;
-      rest_bound_q <= bound_open;
-    end
-  end
-
-  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - rest_finished_q) >= COUNT_W'(BUF_DEPTH);
-  assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
-  assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
-  assign younger_drop = rest_valid_q && rest_full && !rest_frees;
-
-  assign drop_beat = drop || reset_drop || younger_drop;
-
-  // IN FLIGHT
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        logic [TAG_W-1:0] tag;
-        tag = (h == 0) ? arrive_q[1-k].ctrl.user.tag0 : arrive_q[1-k].ctrl.user.tag1;
-        flight_valid[2*k+h] = arrive_valid_q[1-k] && ((h == 0) || !arrive_q[1-k].ctrl.user.partial);
-        flight_sof[2*k+h] = arrive_q[1-k].ctrl.user.sof[h];
-        flight_eof[2*k+h] = arrive_q[1-k].ctrl.user.eof[h];
-        flight_head[4*k+2*h+:2] = compare(tag, head_valid, head_tag);
-        flight_next[4*k+2*h+:2] = compare(tag, next_valid, next_tag);
-      end
-    end
-  end
-
-  assign stored = (buf_level_q != '0) || read_pending_q;
 
   // INPUT BUFFER
   // A read or a bypass is started only when its halves fit even if nothing
@@ -435,49 +354,6 @@ module pfc_rmrx_buf #(
         read_cut_q <= buf_cut_q[read_addr] || cut_read;
       end
     end
-  end
-
-  // STORED BEATS AT A SOFT RESET
-  // Frame starts of the stored beats are kept in flops beside the RAM, so
-  // that a soft reset can count the stored beats of a frame with no
-  // descriptor without reading the RAM. The word being read comes first.
-  logic [RAM_DEPTH-1:0] buf_sof_first_q;  // frame start in half 0
-  logic [RAM_DEPTH-1:0] buf_sof_second_q;  // frame start in half 1
-  logic read_sof_first_q;
-  logic read_sof_second_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_sof_first_q   <= '0;
-      buf_sof_second_q  <= '0;
-      read_sof_first_q  <= 1'b0;
-      read_sof_second_q <= 1'b0;
-    end else begin
-      if (ram_write) begin
-        buf_sof_first_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[0];
-        buf_sof_second_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial;
-      end
-      if (buf_read) begin
-        read_sof_first_q  <= buf_sof_first_q[read_addr];
-        read_sof_second_q <= buf_sof_second_q[read_addr];
-      end
-    end
-  end
-
-  always_comb begin
-    logic open;
-    logic [RAM_PTR_W-1:0] word;
-    open = read_pending_q ? !(read_sof_first_q || read_sof_second_q || read_cut_q) : 1'b1;
-    stored_beats = $bits(stored_beats)'(read_pending_q && !read_sof_first_q);
-    word = buf_rd_q;
-    for (int k = 0; k < RAM_DEPTH; k++) begin
-      if (open && k < int'(buf_level_q)) begin
-        stored_beats = stored_beats + $bits(stored_beats)'(!buf_sof_first_q[word]);
-        open = !(buf_sof_first_q[word] || buf_sof_second_q[word] || buf_cut_q[word]);
-      end
-      word = (word == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : word + 1'b1;
-    end
-    stored_clear = open;
   end
 
   // HALF STORE WRITE
@@ -695,19 +571,9 @@ module pfc_rmrx_buf #(
       drop == ((held_before - finished_now) >= COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
 
-  a_one_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({drop, reset_drop, younger_drop}))
-  else $error("pfc_rmrx_buf: two overrun decisions in one cycle");
-
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
   else $error("pfc_rmrx_buf: window overflow");
-
-  a_stored_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |->
-      read_sof_first_q == buf_rdata.user.sof[0] &&
-      read_sof_second_q == (buf_rdata.user.sof[1] && !buf_rdata.user.partial))
-  else $error("pfc_rmrx_buf: frame-start flags differ from the stored beat");
 
   a_consume_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WIN_W'(consume) <= window_count_q)

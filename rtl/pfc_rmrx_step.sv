@@ -49,12 +49,6 @@ module pfc_rmrx_step #(
     output logic [1:0] skip_count,
     output logic nodesc_skip,
     output logic state_nodesc,
-    output logic nodesc_open,  // the drop of a frame with no descriptor goes on
-    output logic bound_open,  // a bound frame still expects steps after this cycle
-    output logic [2:0] bound_need_v,  // of its next three steps, valid in the next cycle
-    output logic [2:0] bound_left,  // it expects one, two or three more steps
-    output logic [5:0] desc_need_v,  // first three steps of the last head and next entry
-    output logic chain_break,  // the next step of a frame bound after this cycle starts a run
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -552,10 +546,6 @@ module pfc_rmrx_step #(
   assign take = bind_now || lost_any;
   assign nodesc_skip = nodesc_skip1 || nodesc_skip2;
   assign state_nodesc = (state_q == ST_NODESC);
-  assign nodesc_open = (state_next == ST_NODESC);
-  assign bound_open = (state_next == ST_BOUND);
-  assign bound_need_v[1:0] = bound_need_v_q;
-  assign desc_need_v = {next_need_v_q, head_need_v_q};
   assign step_close = make_close || (make_step && close_prev);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -635,60 +625,6 @@ module pfc_rmrx_step #(
     end
   end
 
-  // RUN START AFTER THIS CYCLE
-  // Read by the NO_DESC count at a soft reset only. It follows broken_q,
-  // lost_break_q and frame_fresh_q as this cycle's decision leaves them.
-  logic broken_next;
-  logic lost_break_next;
-  logic bound_fresh_next;
-
-  assign broken_next = (make_step && step_short) || make_close ||
-      (broken_q && !make_step && !(bind_now && dec_head_fresh));
-  assign lost_break_next = !bind_now && (lost_any || lost_break_q);
-  assign bound_fresh_next = bound_open && !make_step && (bind_now ? dec_head_fresh : frame_fresh_q);
-  assign chain_break = broken_next || lost_break_next || bound_fresh_next;
-
-  // STEPS LEFT
-  // Read by the NO_DESC count at a soft reset only, so the sum stays off the
-  // decision.
-  logic [LEN_W:0] steps_left;
-
-  assign steps_left = (LEN_W + 1)'(data_left_q) +
-      (frame_term_q ? (LEN_W + 1)'(tail_now - tail_count_q) : '0);
-  assign bound_left = (state_q != ST_BOUND) ? 3'b000 :
-      {steps_left == (LEN_W + 1)'(3), steps_left == (LEN_W + 1)'(2), steps_left == (LEN_W + 1)'(1)};
-
-  // The need-v bit of the third step ahead is registered as this cycle's
-  // decision leaves it, because a soft reset holds punct_q and the frame
-  // fields but not the need-v bits of the two steps before it. It follows
-  // bound_need_v_q, with both candidates taken from registers.
-  logic [1:0] head_fourth_punct;
-  logic head_fourth_need_v;
-  logic bound_fourth_need_v;
-  logic third_need_v_q;
-
-  assign head_fourth_punct = punct_after(
-      punct_after(punct_after(2'd0, dec_head.rate), dec_head.rate), dec_head.rate
-  );
-  assign head_fourth_need_v = code[dec_head.slot].punct[dec_head.rate][head_fourth_punct];
-  assign bound_fourth_need_v = code[frame_slot_q].punct[frame_rate_q][punct_after(
-      punct_later, frame_rate_q
-  )];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      third_need_v_q <= 1'b0;
-    end else if (make_step && !bound) begin
-      third_need_v_q <= head_fourth_need_v;
-    end else if (make_step) begin
-      third_need_v_q <= bound_fourth_need_v;
-    end else if (bind_now) begin
-      third_need_v_q <= head_need_v[2];
-    end
-  end
-
-  assign bound_need_v[2] = third_need_v_q;
-
   // STEP RECORD
 
   always_comb begin
@@ -732,13 +668,6 @@ module pfc_rmrx_step #(
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
       bound_need_v_q == table_bound_need_v)
   else $error("pfc_rmrx_step: registered need-v bits differ from the table");
-
-  a_third_need_v :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
-      third_need_v_q == code[frame_slot_q].punct[frame_rate_q][punct_after(
-      punct_after(punct_q, frame_rate_q), frame_rate_q
-  )])
-  else $error("pfc_rmrx_step: registered need-v bit of the third step differs from the table");
 
   a_head_need_v :
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |->

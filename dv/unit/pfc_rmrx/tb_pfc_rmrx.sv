@@ -20,7 +20,7 @@ module tb_pfc_rmrx;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
   localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
-  localparam int OWED_DELAY = 8;  // first soft reset cycle to the first count of beats it finds
+  localparam int COUNT_WINDOW = 24;  // W, the latest NO_DESC or OVERRUN count after the rule's discard
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -107,7 +107,15 @@ module tb_pfc_rmrx;
   int exp_long;
   int exp_lost;
   int capacity_edges;  // beats kept only because a step in the slot before freed one
-  int exp_owed;  // NO_DESC beats taken before the reset cycle given to the model
+
+  // NO_DESC and OVERRUN by the slot rule, one entry per counted beat in beat order
+  typedef struct {
+    int discard;   // cycle of the discard the rule gives
+    bit optional;  // discarded within W cycles before a soft reset
+  } rule_count_t;
+
+  rule_count_t model_no_desc[$];  // of the last model run
+  rule_count_t model_overrun[$];
   bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
   bit two_step_after_lost[4];  // the same, bound right after a lost take
   bit two_step_slot[4][2];  // two-step frames bound, by rate and code slot
@@ -611,7 +619,8 @@ module tb_pfc_rmrx;
     no_desc_half.delete();
     beat_edge.delete();
     beat_overrun.delete();
-    exp_owed = 0;
+    model_no_desc.delete();
+    model_overrun.delete();
 
     foreach (beats[b]) begin
       int cycle;
@@ -620,8 +629,8 @@ module tb_pfc_rmrx;
       bit nodesc;
       cycle = beats[b].cycle;
       if (reset_cycle >= 0 && cycle >= reset_cycle) begin
-        count_owed(reset_cycle);
-        reset_cycle = -1;
+        rule_counts(reset_cycle);
+        reset_cycle = -2;
       end
       no_desc_half.push_back(-1);
       beat_edge.push_back(1'b0);
@@ -933,27 +942,49 @@ module tb_pfc_rmrx;
         if ($test$plusargs("DUMP")) $display("model nodesc beat %0d cycle %0d", b, cycle);
       end
     end
-    if (reset_cycle >= 0) count_owed(reset_cycle);
+    if (reset_cycle != -2) rule_counts(reset_cycle);
   endtask
 
-  // A soft reset flushes the beats the buffer holds. A beat dropped for want
-  // of a descriptor counts only when no LLR ahead of its first dropped half
-  // belongs to a step that is incomplete or has its slot in the reset cycle
-  // or later. Half 1 of a beat whose half 0 is dropped lies behind the drop.
-  task automatic count_owed(int reset_cycle);
-    bit flushed;
-    flushed  = 1'b0;
-    exp_owed = 0;
+  // The rule discards a beat dropped for want of a descriptor in the first
+  // cycle in which no LLR ahead of its first dropped half is held, and no
+  // earlier than the cycle in which it is taken. An LLR of an incomplete step
+  // is held until the step completes. Half 1 of a beat whose half 0 is
+  // dropped lies behind the drop. A beat dropped for a full buffer is
+  // discarded in the cycle in which it is taken.
+  //
+  // With a soft reset first seen in cycle reset_cycle, only beats taken
+  // before it are given. A beat discarded within W cycles before the reset
+  // may count or not, and one discarded later is flushed and never counts.
+  task automatic rule_counts(int reset_cycle);
+    int ahead;  // latest slot of an LLR so far
+    bit blocked;  // an LLR so far belongs to an incomplete step
+    model_no_desc.delete();
+    model_overrun.delete();
+    ahead   = -1000000;
+    blocked = 1'b0;
     foreach (held[i]) begin
       int slot;
-      bit holds;
       slot = held[i].last_slot_of_beat;
       if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
-      holds = (held[i].pending > 0 || slot >= reset_cycle);
-      if (no_desc_half[i] == 0 && !flushed) exp_owed++;
-      if (holds) flushed = 1'b1;
-      if (no_desc_half[i] == 1 && !flushed) exp_owed++;
+      if (no_desc_half[i] == 0) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
+      if (held[i].pending > 0) blocked = 1'b1;
+      if (slot > ahead) ahead = slot;
+      if (no_desc_half[i] == 1) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
+      if (beat_overrun[i]) add_rule(model_overrun, held[i].cycle, -1000000, 1'b0, reset_cycle);
     end
+  endtask
+
+  task automatic add_rule(ref rule_count_t list[$], input int taken, input int ahead,
+                          input bit blocked, input int reset_cycle);
+    rule_count_t entry;
+    if (blocked) return;
+    entry.discard  = (ahead + 1 > taken) ? ahead + 1 : taken;
+    entry.optional = 1'b0;
+    if (reset_cycle >= 0) begin
+      if (entry.discard >= reset_cycle) return;
+      entry.optional = (entry.discard >= reset_cycle - COUNT_WINDOW);
+    end
+    list.push_back(entry);
   endtask
 
   // A close that is not carried by the next frame's first step takes a slot
@@ -1035,11 +1066,20 @@ module tb_pfc_rmrx;
   int got_lost;
   int got_steps;
   int got_closes;
-  int got_owed;
-  int owed_count;
-  int owed_reset;  // first cycle of the soft reset
-  int owed_first = -1;  // cycles whose NO_DESC counts belong to the stream a soft reset cut
-  int owed_last;
+
+  // Counts checked against the rule, across a soft reset when the lists of
+  // the cut stream are carried over
+  rule_count_t rule_no_desc[$];
+  rule_count_t rule_overrun[$];
+  bit rule_active = 1'b0;
+  bit rule_carry = 1'b0;  // the next run appends to the lists
+  bit rule_carried;  // the lists hold a stream cut by a soft reset
+  int rule_counted[2];  // NO_DESC, OVERRUN
+  int rule_due[2];  // entries whose window has passed, optional ones skipped
+  int rule_passed[2];  // entries passed for the lower bound
+  int rule_open[2];  // entries discarded up to this cycle
+  int rule_optional[2];
+  int rule_lag[2];  // latest count after its discard, taking the counts in beat order
   int max_wait_seen;
   int seed;
   string scenario;
@@ -1117,6 +1157,46 @@ module tb_pfc_rmrx;
       dec_next <= f.desc;
       dec_next_fresh <= f.fresh;
       dec_next_len_mod <= PHASE_W'(int'(f.desc.length) % code[f.desc.slot].t);
+    end
+  endtask
+
+  // A count must come no earlier than the discard that the rule gives and no
+  // later than W cycles after it. The entries are in beat order, which is the
+  // order of their discards, so the bounds of a cycle are two list positions.
+  task automatic rule_check(int kind, ref rule_count_t list[$], input bit pulse);
+    string name;
+    name = (kind == 0) ? "NO_DESC" : "OVERRUN";
+    rule_counted[kind] += int'(pulse);
+    if (pulse && $test$plusargs("DUMP")) $display("rtl %s cycle %0d", name, cycle);
+    if (pulse && rule_counted[kind] <= list.size() &&
+        cycle - list[rule_counted[kind]-1].discard > rule_lag[kind]) begin
+      rule_lag[kind] = cycle - list[rule_counted[kind]-1].discard;
+    end
+    while (rule_open[kind] < list.size() && list[rule_open[kind]].discard <= cycle) begin
+      rule_open[kind]++;
+    end
+    while (rule_passed[kind] < list.size() &&
+           list[rule_passed[kind]].discard + COUNT_WINDOW < cycle) begin
+      if (!list[rule_passed[kind]].optional) rule_due[kind]++;
+      rule_passed[kind]++;
+    end
+    if (rule_counted[kind] > rule_open[kind]) begin
+      error($sformatf(
+            "%s count %0d, but the rule has discarded %0d beats by this cycle",
+            name,
+            rule_counted[kind],
+            rule_open[kind]
+            ));
+      rule_counted[kind] = rule_open[kind];
+    end else if (rule_counted[kind] < rule_due[kind]) begin
+      error($sformatf(
+            "%s count %0d, but %0d beats were discarded more than %0d cycles ago",
+            name,
+            rule_counted[kind],
+            rule_due[kind],
+            COUNT_WINDOW
+            ));
+      rule_counted[kind] = rule_due[kind];
     end
   endtask
 
@@ -1253,23 +1333,15 @@ module tb_pfc_rmrx;
     end
 
     // Events
-    if (rst_n && owed_first >= 0 && cycle >= owed_first && cycle <= owed_last) begin
-      got_owed += int'(events.pulse[CNT_NO_DESC]);
-      if (events.pulse[CNT_NO_DESC] && !checking && $test$plusargs("DUMP"))
-        $display("rtl nodesc cycle %0d", cycle);
-      if (cycle == owed_reset - 1) begin
-        owed_last = owed_reset + OWED_DELAY - 1 + ((owed_count > got_owed) ? owed_count - got_owed : 0);
-      end
+    if (rst_n && rule_active) begin
+      rule_check(0, rule_no_desc, events.pulse[CNT_NO_DESC]);
+      rule_check(1, rule_overrun, events.pulse[CNT_OVERRUN]);
     end
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
       if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP"))
         $display("rtl overrun cycle %0d", cycle);
-      // A NO_DESC count before the first beat of the stream is one of the
-      // stream cut by the reset.
-      if ((owed_first >= 0) ? (cycle > owed_last) : (beats.size() != 0 && cycle >= beats[0].cycle)) begin
-        got_no_desc += int'(events.pulse[CNT_NO_DESC]);
-      end
+      got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP"))
         $display("rtl nodesc cycle %0d", cycle);
       got_underrun += int'(events.pulse[CNT_UNDERRUN]);
@@ -1367,6 +1439,30 @@ module tb_pfc_rmrx;
     got_steps = 0;
     got_closes = 0;
     max_wait_seen = 0;
+    rule_start();
+  endtask
+
+  // The counts of the model run take over the checked lists, or join a cut
+  // stream's lists behind a soft reset.
+  task automatic rule_start();
+    if (!rule_carry) begin
+      rule_no_desc.delete();
+      rule_overrun.delete();
+      rule_counted = '{0, 0};
+      rule_due = '{0, 0};
+      rule_passed = '{0, 0};
+      rule_open = '{0, 0};
+      rule_lag = '{0, 0};
+      rule_carried = 1'b0;
+    end
+    foreach (model_no_desc[i]) rule_no_desc.push_back(model_no_desc[i]);
+    foreach (model_overrun[i]) rule_overrun.push_back(model_overrun[i]);
+    rule_optional = '{0, 0};
+    foreach (rule_no_desc[i]) rule_optional[0] += int'(rule_no_desc[i].optional);
+    foreach (rule_overrun[i]) rule_optional[1] += int'(rule_overrun[i].optional);
+    rule_carried = rule_carried || rule_carry;
+    rule_carry   = 1'b0;
+    rule_active  = 1'b1;
   endtask
 
   task automatic finish(string name);
@@ -1381,7 +1477,32 @@ module tb_pfc_rmrx;
     if (act_ptr != desc_action.size()) begin
       error($sformatf("%0d of %0d descriptor actions seen", act_ptr, desc_action.size()));
     end
-    if (got_overrun != exp_overrun || got_no_desc != exp_no_desc ||
+
+    // Every window of the rule has closed by now. Across a soft reset the
+    // counts of both streams are checked against the rule alone.
+    rule_active = 1'b0;
+    for (int kind = 0; kind < 2; kind++) begin
+      int size;
+      size = (kind == 0) ? rule_no_desc.size() : rule_overrun.size();
+      if (rule_passed[kind] != size) begin
+        error($sformatf(
+              "%s: %0d of %0d rule windows closed at the end",
+              (kind == 0) ? "NO_DESC" : "OVERRUN",
+              rule_passed[kind],
+              size
+              ));
+      end
+    end
+    if (rule_counted[0] + rule_counted[1] != 0) begin
+      $display("%s: latest count %0d cycles after the rule's discard for NO_DESC, %0d for OVERRUN",
+               name, rule_lag[0], rule_lag[1]);
+    end
+    if (rule_carried) begin
+      $display("%s: NO_DESC %0d counted, %0d to %0d by the rule; OVERRUN %0d counted, %0d to %0d",
+               name, rule_counted[0], rule_no_desc.size() - rule_optional[0], rule_no_desc.size(),
+               rule_counted[1], rule_overrun.size() - rule_optional[1], rule_overrun.size());
+    end
+    if ((!rule_carried && (got_overrun != exp_overrun || got_no_desc != exp_no_desc)) ||
         got_underrun != exp_underrun || got_short != exp_short || got_long != exp_long ||
         got_lost != exp_lost) begin
       error($sformatf(
@@ -1852,17 +1973,10 @@ module tb_pfc_rmrx;
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
   // the first cycle after the reset.
-  //
-  // The specification gives no time for the NO_DESC count of a beat that a
-  // soft reset finds in flight. The unit counts the beats still owed in the
-  // first reset cycle R one a cycle from cycle R + OWED_DELAY on, so n owed
-  // beats must be counted by R + OWED_DELAY + n - 1, and every count up to
-  // then is the cut stream's. A late, missing or extra count fails.
   task automatic run_reset_scenario(string name, bit hard);
     int cut;
     int length;
     int first_start;
-    int early;
     string only;
     scenario = name;
     scenario_errors = 0;
@@ -1875,15 +1989,16 @@ module tb_pfc_rmrx;
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
 
-    // The reset is first seen in cycle cut + 1.
+    // The reset is first seen in cycle cut + 1. The counts of the cut stream
+    // are checked against the rule for that reset, and those of the new
+    // stream join them. A hard reset clears the counts in flight, so the cut
+    // stream is not checked then.
     if (!hard) begin
       run_model(first_start, cut + 1);
-      owed_count = exp_owed;
-      owed_reset = cut + 1;
-      got_owed   = 0;
-      owed_first = beats[0].cycle;
-      owed_last  = owed_reset + OWED_DELAY - 1 + owed_count;
-      if ($test$plusargs("DUMP")) $display("reset cycle %0d owed %0d", owed_reset, owed_count);
+      rule_start();
+      rule_carry = 1'b1;
+    end else begin
+      rule_active = 1'b0;
     end
     while (cycle < cut) @(posedge clk);
     if (hard) rst_n <= 1'b0;
@@ -1899,29 +2014,6 @@ module tb_pfc_rmrx;
     if (hard) rst_n <= 1'b1;
     else srst <= 1'b0;
     quiet = 1'b0;
-
-    // Counts in the bound that exceed the owed beats can only be early ones
-    // of the new stream.
-    if (!hard) begin
-      early = 0;
-      foreach (beats[b]) begin
-        if (beats[b].cycle <= owed_last && no_desc_half[b] >= 0) early++;
-      end
-      while (cycle <= owed_last) @(posedge clk);
-      @(posedge clk);
-      if (got_owed < owed_count || got_owed > owed_count + early) begin
-        error($sformatf(
-              "NO_DESC of the cut stream up to cycle %0d: expected %0d, got %0d",
-              owed_last,
-              owed_count,
-              got_owed
-              ));
-      end else begin
-        got_no_desc += got_owed - owed_count;
-      end
-      $display("%s: %0d NO_DESC beats counted for the cut stream", name, owed_count);
-      owed_first = -1;
-    end
     finish(name);
     settle_known(name);
     srst <= 1'b1;
