@@ -76,19 +76,12 @@ module pfc_rmrx_bind #(
   // The tag comparisons stored with the halves were made on the head and the
   // entry behind it in the previous cycle, the decision cycle of the slot
   // before. After a take that entry is the head, so its comparisons are used.
-  // A descriptor takes part only when it was shown a cycle earlier still,
-  // which opens it four slots after its push. An entry that a pop in the
-  // previous cycle brought up from behind the two shown ones is taken as
-  // open, because its age is not seen here. When the comparisons found no
-  // open descriptor, every frame start held now had its comparison in that
-  // slot and has none, so pfc_rmrx_buf marks it dead and a descriptor shown
-  // later never binds it.
-  logic head_seen_qq;
-  logic next_seen_qq;
-  logic took_qq;
-
-  assign compare_ok = took_q ? (took_qq ? next_seen_q : next_seen_qq) :
-      (took_qq ? next_seen_qq : head_seen_qq);
+  // The queue shows a descriptor six cycles after its push, which opens it
+  // for the comparisons of the third slot after the push. When the
+  // comparisons found no descriptor, every frame start held now had its
+  // comparison in that slot and has none, so pfc_rmrx_buf marks it dead and a
+  // descriptor shown later never binds it.
+  assign compare_ok = took_q ? next_seen_q : head_seen_q;
   assign compare_empty = !compare_ok;
 
   always_comb begin
@@ -112,23 +105,14 @@ module pfc_rmrx_bind #(
       head_seen_q <= 1'b0;
       next_seen_q <= 1'b0;
       took_q <= 1'b1;
-      head_seen_qq <= 1'b0;
-      next_seen_qq <= 1'b0;
-      took_qq <= 1'b1;
     end else if (srst) begin
       head_seen_q <= 1'b0;
       next_seen_q <= 1'b0;
       took_q <= 1'b1;
-      head_seen_qq <= 1'b0;
-      next_seen_qq <= 1'b0;
-      took_qq <= 1'b1;
     end else begin
       head_seen_q <= head_valid;
       next_seen_q <= next_valid;
       took_q <= take;
-      head_seen_qq <= head_seen_q;
-      next_seen_qq <= next_seen_q;
-      took_qq <= took_q;
     end
   end
 

@@ -73,6 +73,13 @@ module pfc_rmrx_buf #(
     return {valid && (distance != '0) && !distance[TAG_W-1], valid && (distance == '0)};
   endfunction
 
+  function automatic logic older(input logic [TAG_W-1:0] tag, input logic valid,
+                                 input logic [TAG_W-1:0] desc_tag);
+    logic [TAG_W-1:0] distance;
+    distance = tag - desc_tag;
+    return valid && distance[TAG_W-1];
+  endfunction
+
   function automatic half_t with_compare(input half_t half);
     half_t result;
     result = half;
@@ -159,6 +166,9 @@ module pfc_rmrx_buf #(
   logic [WIN_W+1:0] window_need;
   logic [WIN_W+1:0] window_over;  // halves that a read or bypass needs consumed
   logic window_room;
+  logic bypass_skip;  // the bypass beat is skipped
+  logic [SKIP_W-1:0] skip_beats;  // in the RAM and on the bypass
+  logic context_stale;  // the last half that went to the window is of a stale frame
 
   // OCCUPANCY
   // A beat is held until all its halves are consumed, and a step is consumed
@@ -205,7 +215,7 @@ module pfc_rmrx_buf #(
   assign finished_now = finished_at[consume];
   // The skipped beats freed at once are added before the consume select.
   assign finished_base = finished_q + ((carrier == '0) ? COUNT_W'(skip_words) : '0);
-  assign finished_alt = finished_q + COUNT_W'(skip_words);
+  assign finished_alt = finished_q + COUNT_W'(skip_beats);
   assign finished_next = ((skip_direct && carrier != '0) ? finished_alt : finished_base) +
       finished_now;
 
@@ -279,10 +289,39 @@ module pfc_rmrx_buf #(
   assign buf_read = !srst && !ram_empty && window_room;
   assign bypass = accept && ram_empty && window_room;
   assign buf_write = accept && !bypass;
+
+  // A beat that only continues a stale frame or starts stale ones is skipped
+  // on its way to the window, like the stale words of the RAM, so that a run
+  // of stale frames never fills the window and sends the beats behind it
+  // through the RAM. Its stale flags come from the head of the last cycle,
+  // which holds because the head only moves on to later tags.
+  logic [1:0] early_sof;  // beat of the younger arrival stage
+  logic early_all_stale;
+  logic arrive_all_stale_q;
+
+  assign early_sof = {
+    arrive_q[0].ctrl.user.sof[1] && !arrive_q[0].ctrl.user.partial, arrive_q[0].ctrl.user.sof[0]
+  };
+  assign early_all_stale = !(early_sof[0] && !older(
+      arrive_q[0].ctrl.user.tag0, head_valid, head_tag
+  )) && !(early_sof[1] && !older(
+      arrive_q[0].ctrl.user.tag1, head_valid, head_tag
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_all_stale_q <= 1'b0;
+    end else begin
+      arrive_all_stale_q <= early_all_stale;
+    end
+  end
+
+  assign bypass_skip = bypass && context_stale && arrive_all_stale_q && (carrier != '0);
+  assign skip_beats  = skip_words + SKIP_W'(bypass_skip);
   // The RAM takes every beat that would be stored, before the drop decision,
   // and only the write pointer waits for it. A dropped beat lands in the free
   // word that the next stored beat overwrites.
-  assign ram_write = decide && !(ram_empty && (window_need <= (WIN_W + 2)'(WINDOW)));
+  assign ram_write   = decide && !(ram_empty && (window_need <= (WIN_W + 2)'(WINDOW)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +384,7 @@ module pfc_rmrx_buf #(
       .skip_sof         (skip_sof),
       .read_addr        (read_addr),
       .read_dead        (read_dead),
+      .context_stale    (context_stale),
       .ahead_valid      (ahead_valid),
       .ahead_behind     (ahead_behind),
       .ahead_behind_next(ahead_behind_next)
@@ -491,7 +531,7 @@ module pfc_rmrx_buf #(
   // the skip waits.
   assign skip_hold = (carrier == '0) && decide && full;
   assign skip_direct = (carrier == '0) || ((read_count == '0) && (consume == window_count_q));
-  assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_words : '0);
+  assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_beats : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,8 +554,13 @@ module pfc_rmrx_buf #(
         end
       end
       if (i + 1 == int'(carrier) && skip_words != '0) begin
-        line[0][i].half.skipped = line[0][i].half.skipped + skip_words;
         line[0][i].half.cut = buf_cut_q[skip_last] || (line[0][i].half.cut && !skip_sof);
+      end
+      if (i + 1 == int'(carrier) && bypass_skip && arrive_sof_half != '0) begin
+        line[0][i].half.cut = 1'b0;
+      end
+      if (i + 1 == int'(carrier)) begin
+        line[0][i].half.skipped = line[0][i].half.skipped + skip_beats;
       end
     end
     for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
@@ -542,7 +587,7 @@ module pfc_rmrx_buf #(
     end else if (srst) begin
       window_count_q <= '0;
     end else begin
-      window_count_q <= bypass ? count_base + WIN_W'(bypass_size) : count_base;
+      window_count_q <= (bypass && !bypass_skip) ? count_base + WIN_W'(bypass_size) : count_base;
     end
   end
 

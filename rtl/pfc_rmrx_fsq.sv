@@ -29,12 +29,13 @@ module pfc_rmrx_fsq #(
     // Read side
     input  logic [  PTR_W-1:0] read_word,
     input  logic [LEVEL_W-1:0] level,
-    input  logic               read,        // of read_addr
-    input  logic               hold,        // no skip in this cycle
+    input  logic               read,          // of read_addr
+    input  logic               hold,          // no skip in this cycle
     output logic [LEVEL_W-1:0] skip_words,
-    output logic               skip_sof,    // a skipped word holds a frame start
+    output logic               skip_sof,      // a skipped word holds a frame start
     output logic [  PTR_W-1:0] read_addr,
-    output logic [        1:0] read_dead,   // of the word read in the last cycle
+    output logic [        1:0] read_dead,     // of the word read in the last cycle
+    output logic               context_stale, // of the last half that went to the window
 
     // First frame start past the window that can meet a descriptor, a cycle late
     output logic ahead_valid,
@@ -145,9 +146,10 @@ module pfc_rmrx_fsq #(
   logic [1:0] read_stale;
 
   assign skip_words = (context_stale_q && !srst && !hold) ? lead : '0;
-  assign skip_sof   = lead_sof;
-  assign read_addr  = advance(read_word, skip_words);
-  assign read_sof   = sof_q[read_addr];
+  assign context_stale = context_stale_q && !srst;
+  assign skip_sof = lead_sof;
+  assign read_addr = advance(read_word, skip_words);
+  assign read_sof = sof_q[read_addr];
   assign read_stale = stale_q[read_addr];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,7 +23,7 @@ module tb_pfc_rmrx;
   // A descriptor pushed at edge e takes part in the comparisons of slot
   // e + OPEN_AFTER and later, and the descriptor queue of pfc_sched shows it
   // on the head interface from cycle e + QUEUE_DELAY.
-  localparam int OPEN_AFTER = 4;
+  localparam int OPEN_AFTER = 3;
   localparam int QUEUE_DELAY = 6;
   localparam int COUNT_WINDOW = 24;  // W, the latest NO_DESC or OVERRUN count after the rule's discard
 
@@ -549,7 +549,7 @@ module tb_pfc_rmrx;
   // takes a slot of its own.
   typedef struct {
     int cycle;
-    int last_slot_of_beat;  // latest slot of a step with an LLR in the beat
+    int last_slot_of_beat;  // latest slot of a step with an LLR in it, or of its frame start's last comparison
     int pending;  // halves of incomplete steps
     bit never;  // dropped, or discarded after a drop before any frame start
   } held_t;
@@ -795,6 +795,11 @@ module tb_pfc_rmrx;
           end
           if (lost_count > 0) begin
             head_free = ((cycle > head_free) ? cycle : head_free) + TAKE_SPACING * lost_count;
+          end
+          // The buffer holds the frame start until the slot of its last
+          // comparison.
+          if (held[held.size()-1].last_slot_of_beat < compare_slot) begin
+            held[held.size()-1].last_slot_of_beat = compare_slot;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
           if (mode == 2) begin
