@@ -517,8 +517,9 @@ discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
 the first cycle in which "Step slots" no longer has the buffer hold it (for
 a frame with no descriptor, no earlier than the slot after its frame
-start's last comparison). The
-input can reach a discard up to W cycles after the cycle that the rule
+start's last comparison). A beat that also holds LLRs of a kept frame is
+placed, for NO_DESC, where the rule would discard its dropped half if that
+half were a beat of its own. The input can reach a discard up to W cycles after the cycle that the rule
 gives, and never before it. The window W is 24 cycles at every build.
 
 A decoder soft reset flushes every beat that the input holds or has in
@@ -662,7 +663,7 @@ after that cycle.
 In cycle c the LLR buffer holds every beat taken before c, starting from
 the first beat that holds an LLR of an incomplete step or of a step whose
 slot is c or later, or the frame start of a frame whose last comparison
-runs in slot c or later. After a dropped beat, beats without a frame start are
+acts in slot c or later. After a dropped beat, beats without a frame start are
 discarded, never held and never counted as OVERRUN. Any other beat that
 arrives while the buffer holds llr_buf_depth beats is dropped and counted as
 OVERRUN.
