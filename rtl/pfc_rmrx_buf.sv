@@ -294,7 +294,9 @@ module pfc_rmrx_buf #(
   // on its way to the window, like the stale words of the RAM, so that a run
   // of stale frames never fills the window and sends the beats behind it
   // through the RAM. Its stale flags come from the head of the last cycle,
-  // which holds because the head only moves on to later tags.
+  // which holds because the head only moves on to later tags. The first beat
+  // after a dropped one goes to the window, where the decision ends the cut
+  // at its frame start.
   logic [1:0] early_sof;  // beat of the younger arrival stage
   logic early_all_stale;
   logic arrive_all_stale_q;
@@ -316,7 +318,7 @@ module pfc_rmrx_buf #(
     end
   end
 
-  assign bypass_skip = bypass && context_stale && arrive_all_stale_q && (carrier != '0);
+  assign bypass_skip = bypass && context_stale && arrive_all_stale_q && (carrier != '0) && !dead_q;
   assign skip_beats  = skip_words + SKIP_W'(bypass_skip);
   // The RAM takes every beat that would be stored, before the drop decision,
   // and only the write pointer waits for it. A dropped beat lands in the free

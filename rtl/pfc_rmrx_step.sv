@@ -472,8 +472,9 @@ module pfc_rmrx_step #(
       drop_g0 = go_nodesc;
     end
 
-    // The frame start at the head of the window is settled first
-    if (g0_valid && (!g0.sof || go_nodesc_take) && !close_prev && lost_ahead) begin
+    // The frame start at the head of the window is settled first. A lone
+    // close is no take, so a lost descriptor ahead is taken beside it.
+    if (g0_valid && (!g0.sof || go_nodesc_take) && lost_ahead) begin
       lost = 1'b1;
     end
 

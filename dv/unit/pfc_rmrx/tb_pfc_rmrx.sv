@@ -549,7 +549,8 @@ module tb_pfc_rmrx;
   // takes a slot of its own.
   typedef struct {
     int cycle;
-    int last_slot_of_beat;  // latest slot of a step with an LLR in it, or of its frame start's last comparison
+    int last_slot_of_beat;  // latest slot of a step with an LLR in it, or that holds its frame start in half 1
+    int start_hold;  // last slot that holds its frame start in half 0
     int pending;  // halves of incomplete steps
     bit never;  // dropped, or discarded after a drop before any frame start
   } held_t;
@@ -575,6 +576,11 @@ module tb_pfc_rmrx;
   bit close_merge_ok;  // the next frame's first step may carry it
   bit close_by_nodesc;  // it was revealed by a frame with no descriptor
   int nodesc_run;  // halves of that frame so far
+
+  function automatic int hold_of(int index);
+    return (held[index].start_hold > held[index].last_slot_of_beat) ? held[index].start_hold :
+        held[index].last_slot_of_beat;
+  endfunction
 
   task automatic run_model(int first_cycle, int reset_cycle = -1);
     int mode;  // 0 drop, 1 bound, 2 no descriptor, 3 long excess
@@ -653,7 +659,7 @@ module tb_pfc_rmrx;
         bit counting;
         counting = 1'b0;
         foreach (held[i]) begin
-          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || hold_of(i) >= cycle)) begin
             counting = 1'b1;
           end
           if (counting && held[i].cycle < cycle && !held[i].never) begin
@@ -671,7 +677,9 @@ module tb_pfc_rmrx;
         before_release = 0;
         foreach (held[i]) begin
           if (held[i].cycle == cycle - 1 || (held[i].cycle < cycle - 1 &&
-              (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle - 1))) begin
+              (held[i].pending > 0 || hold_of(
+                  i
+              ) >= cycle - 1))) begin
             counting = 1'b1;
           end
           if (counting && held[i].cycle < cycle && !held[i].never) begin
@@ -688,7 +696,7 @@ module tb_pfc_rmrx;
         string list;
         list = "";
         foreach (held[i]) begin
-          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || hold_of(i) >= cycle)) begin
             list = {list, $sformatf(" %0d", i)};
           end
         end
@@ -698,7 +706,8 @@ module tb_pfc_rmrx;
       // Beats after a dropped one are discarded up to the next frame start,
       // so they are neither held nor counted as OVERRUN.
       if (dead && !beats[b].user[1] && !(beats[b].user[2] && !beats[b].user[0])) begin
-        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                       never: 1'b1});
         continue;
       end
       // Overrun
@@ -710,13 +719,15 @@ module tb_pfc_rmrx;
           end_frame(1'b1, cycle);
         end
         mode = 0;
-        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                       never: 1'b1});
         dead = 1'b1;
         continue;
       end
 
       dead = 1'b0;
-      held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b0});
+      held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                     never: 1'b0});
       count  = beats[b].user[0] ? 1 : 2;
       nodesc = 1'b0;
       for (int k = 0; k < count; k++) begin
@@ -796,10 +807,12 @@ module tb_pfc_rmrx;
           if (lost_count > 0) begin
             head_free = ((cycle > head_free) ? cycle : head_free) + TAKE_SPACING * lost_count;
           end
-          // The buffer holds the frame start until the slot of its last
-          // comparison.
-          if (held[held.size()-1].last_slot_of_beat < compare_slot) begin
-            held[held.size()-1].last_slot_of_beat = compare_slot;
+          // The buffer holds the frame start through the slot in which its
+          // last comparison acts. For a dropped half 0 that is its own hold.
+          if (k == 0) begin
+            held[held.size()-1].start_hold = compare_slot + 1;
+          end else if (held[held.size()-1].last_slot_of_beat < compare_slot + 1) begin
+            held[held.size()-1].last_slot_of_beat = compare_slot + 1;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
           if (mode == 2) begin
@@ -986,6 +999,7 @@ module tb_pfc_rmrx;
       int slot;
       slot = held[i].last_slot_of_beat;
       if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
+      if (held[i].start_hold > ahead) ahead = held[i].start_hold;
       if (no_desc_half[i] == 0) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
       if (held[i].pending > 0) blocked = 1'b1;
       if (slot > ahead) ahead = slot;
