@@ -174,6 +174,7 @@ module pfc_rmrx #(
       .window_q         (window_q),
       .window_count_q   (window_count_q),
       .consume          (consume),
+      .one_step_half    (bind_now && through && (step_halves == 3'd1)),
       .drop_beat        (drop_beat),
       .store_write      (store_write),
       .store_partial    (store_partial),

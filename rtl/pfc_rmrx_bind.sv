@@ -59,8 +59,6 @@ module pfc_rmrx_bind #(
   logic ahead_valid;
   logic ahead_match;
   logic ahead_behind;
-  logic ahead_match_next;
-  logic ahead_behind_next;
   logic ahead_nodesc;
   logic ahead_nodesc_take;  // on the registered comparison alone
   logic [WIN_W-1:0] through_start;
@@ -144,22 +142,18 @@ module pfc_rmrx_bind #(
   mask_t sof_mask;
   mask_t desc_mask;  // frame starts that meet the head or a later descriptor
   mask_t ends_mask;  // frame starts that end a run through frames with no descriptor
-  mask_t ends_next_mask;  // the same behind a frame that binds now
-  mask_t ends_took_mask;  // and behind one that binds in the cycle after a take
+  mask_t ends_bind_mask;  // the same behind a frame that binds now
   mask_t behind_mask;
   mask_t first_hot[1:STARTS];  // first frame start from the start on
   mask_t end_hot[1:STARTS];  // the first one after it that ends the run
-  mask_t next_hot[1:STARTS];  // the same behind a frame that binds now
-  mask_t took_hot[1:STARTS];
+  mask_t bind_hot[1:STARTS];  // the same behind a frame that binds now
   mask_t desc_hot[1:STARTS];  // the first one that meets a descriptor
   logic [WIN_W-1:0] first_index[1:STARTS];
   logic [WIN_W-1:0] end_index[1:STARTS];
-  logic [WIN_W-1:0] next_index[1:STARTS];
-  logic [WIN_W-1:0] took_index[1:STARTS];
+  logic [WIN_W-1:0] bind_index[1:STARTS];
   logic [WIN_W-1:0] run_first[1:STARTS];  // first half after a run that ends there
   logic [WIN_W-1:0] run_end[1:STARTS];
-  logic [WIN_W-1:0] run_next[1:STARTS];
-  logic [WIN_W-1:0] run_took[1:STARTS];
+  logic [WIN_W-1:0] run_bind[1:STARTS];
   half_t first_half[1:STARTS];
   logic end_behind[1:STARTS];
   logic desc_behind[1:STARTS];
@@ -170,8 +164,7 @@ module pfc_rmrx_bind #(
       sof_mask[i] = held_mask[i] && window[i].sof;
       desc_mask[i] = sof_mask[i] && (window[i].match || window[i].behind);
       ends_mask[i] = sof_mask[i] && !(compare_ok && !window[i].match && !window[i].behind);
-      ends_next_mask[i] = sof_mask[i] && (window[i].match_next || window[i].behind_next);
-      ends_took_mask[i] = sof_mask[i] && window[i].behind_next;
+      ends_bind_mask[i] = sof_mask[i] && window[i].behind;
       behind_mask[i] = window[i].behind;
     end
     for (int start = 1; start <= STARTS; start++) begin
@@ -179,17 +172,14 @@ module pfc_rmrx_bind #(
       from = sof_mask & ~mask_t'((1 << start) - 1);
       first_hot[start] = lowest(from);
       end_hot[start] = lowest(from & ~first_hot[start] & ends_mask);
-      next_hot[start] = lowest(from & ~first_hot[start] & ends_next_mask);
-      took_hot[start] = lowest(from & ~first_hot[start] & ends_took_mask);
+      bind_hot[start] = lowest(from & ~first_hot[start] & ends_bind_mask);
       desc_hot[start] = lowest(desc_mask & ~mask_t'((1 << start) - 1));
       first_index[start] = index_of(first_hot[start], window_count_q);
       end_index[start] = index_of(end_hot[start], window_count_q);
-      next_index[start] = index_of(next_hot[start], window_count_q);
-      took_index[start] = index_of(took_hot[start], window_count_q);
+      bind_index[start] = index_of(bind_hot[start], window_count_q);
       run_first[start] = (first_index[start] > WIN_W'(start)) ? first_index[start] : WIN_W'(start);
       run_end[start] = (end_index[start] > WIN_W'(start)) ? end_index[start] : WIN_W'(start);
-      run_next[start] = (next_index[start] > WIN_W'(start)) ? next_index[start] : WIN_W'(start);
-      run_took[start] = (took_index[start] > WIN_W'(start)) ? took_index[start] : WIN_W'(start);
+      run_bind[start] = (bind_index[start] > WIN_W'(start)) ? bind_index[start] : WIN_W'(start);
       first_half[start] = '0;
       for (int i = 0; i < WINDOW; i++) begin
         if (first_hot[start][i]) begin
@@ -225,8 +215,6 @@ module pfc_rmrx_bind #(
     ahead_start = 3'(skip_count) + 3'd1;
     ahead = first_half[ahead_start];
     ahead_valid = (first_hot[ahead_start] != '0);
-    ahead_match_next = ahead.match_next;
-    ahead_behind_next = ahead.behind_next;
     ahead_match = ahead.match;
     ahead_behind = ahead.behind;
     lost_ahead = compare_ok && (desc_behind[ahead_start] ||
@@ -238,27 +226,21 @@ module pfc_rmrx_bind #(
   // to the next frame start, so a long frame's excess costs no step cycle. A
   // frame start that has no descriptor is dropped in the same way, and so
   // are the frames with no descriptor right behind it. A frame start behind
-  // a frame that binds now meets the entry behind the head next. After a take
-  // in the previous cycle that entry was two behind the head and not
-  // compared, but tags increase along the queue, so a frame start that is not
-  // behind the entry now binding has no descriptor. Any other one is left to
-  // the next cycle's comparisons, because whether an entry follows is not
-  // known from registers.
+  // a frame that binds now has its first comparison in this slot, against the
+  // entry behind the binding one. Pushed tags increase, so one that is not
+  // behind the binding descriptor has none and is dropped now. Any other one
+  // is left to the next cycle, which acts on that comparison.
   always_comb begin
     ahead_nodesc_take = compare_ok && ahead_valid && !bind_now && !ahead_match && !ahead_behind;
-    if (bind_now && took_q) begin
-      ahead_nodesc = ahead_valid && !ahead_behind_next;
-    end else if (bind_now) begin
-      ahead_nodesc = ahead_valid && (!next_seen_q || (!ahead_match_next && !ahead_behind_next));
+    if (bind_now) begin
+      ahead_nodesc = ahead_valid && !ahead_behind;
     end else begin
       ahead_nodesc = ahead_nodesc_take || (!compare_ok && ahead_valid);
     end
   end
 
   // A frame that binds now takes the head, so the run behind it ends at the
-  // first frame start that meets the entry behind the head, as compared in
-  // the previous cycle. After a take in the previous cycle it ends at the
-  // first frame start behind the entry now binding.
+  // first frame start behind the binding descriptor.
   always_comb begin
     logic [2:0] start;
     start = step_ends ? step_halves : 3'(skip_count) + 3'd1;
@@ -266,12 +248,9 @@ module pfc_rmrx_bind #(
     if (!ahead_nodesc) begin
       drop_end = run_first[start];
       through_open = 1'b1;
-    end else if (bind_now && !took_q) begin
-      drop_end = run_next[start];
-      through_open = (next_hot[start] == '0);
     end else if (bind_now) begin
-      drop_end = run_took[start];
-      through_open = (took_hot[start] == '0);
+      drop_end = run_bind[start];
+      through_open = (bind_hot[start] == '0);
     end else begin
       drop_end = run_end[start];
       through_open = (end_hot[start] == '0);

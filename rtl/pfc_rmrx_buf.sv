@@ -30,6 +30,7 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
+    input logic one_step_half,  // a frame binds with a step of one half and a drop run behind it
 
     output logic drop_beat,  // counts as OVERRUN
 
@@ -229,9 +230,13 @@ module pfc_rmrx_buf #(
   // The buffer never holds more than BUF_DEPTH beats, so a full buffer takes
   // the beat exactly when this cycle's consume frees its oldest beat. That
   // beat ends in window entry 0 or 1, so consume is compared with 1 or 2
-  // only, and the full flag comes from registers.
+  // only, and the full flag comes from registers. A frame start that a drop
+  // run passes in the cycle of the bind ahead of it has its comparison in
+  // that slot, so it is held one slot more, and its half does not free the
+  // oldest beat now.
   assign full = held_before >= COUNT_W'(BUF_DEPTH);
-  assign frees_oldest = window_q[0].beat_last ? (consume != '0) : (consume > WIN_W'(1));
+  assign frees_oldest = window_q[0].beat_last ? (consume != '0) :
+      ((consume > WIN_W'(1)) && !one_step_half);
   assign drop = decide && full && !frees_oldest;
   assign accept = decide && !drop;
   assign drop_beat = drop;
@@ -630,7 +635,8 @@ module pfc_rmrx_buf #(
 
   a_overrun_rule :
   assert property (@(posedge clk) disable iff (!rst_n) decide |->
-      drop == ((held_before - finished_now) >= COUNT_W'(BUF_DEPTH)))
+      drop == ((held_before - (one_step_half ? finished_at[1] : finished_now)) >=
+               COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
 
   a_window_bound :
