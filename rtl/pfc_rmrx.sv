@@ -150,6 +150,8 @@ module pfc_rmrx #(
   logic ahead_valid;
   logic ahead_behind;
   logic ahead_behind_next;
+  logic compare_empty;  // the comparisons acted on found no open descriptor
+  logic one_step_half;  // a frame binds with a one-half step and a drop run behind it
   logic store_write;
   logic store_partial;
   logic [INDEX_W-1:0] store_index;
@@ -174,7 +176,7 @@ module pfc_rmrx #(
       .window_q         (window_q),
       .window_count_q   (window_count_q),
       .consume          (consume),
-      .one_step_half    (bind_now && through && (step_halves == 3'd1)),
+      .one_step_half    (one_step_half),
       .drop_beat        (drop_beat),
       .store_write      (store_write),
       .store_partial    (store_partial),
@@ -223,7 +225,6 @@ module pfc_rmrx #(
   logic [TAIL_W-1:0] tail_now;
   logic [TAIL_W-1:0] head_tail;
   logic compare_ok;  // the registered tag comparisons found an open descriptor
-  logic compare_empty;
   logic lost_ahead;
   logic lost_second;
   logic [WIN_W-1:0] drop_end;
@@ -287,6 +288,8 @@ module pfc_rmrx #(
       .g1             (g1),
       .need_v         (need_v)
   );
+
+  assign one_step_half = bind_now && through && (step_halves == 3'd1);
 
   assign dec_head_bind = bind_now && !srst;
   assign dec_head_lost = lost_any && !srst;
