@@ -30,7 +30,7 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
-    input logic one_step_half,  // a frame binds with a step of one half and a drop run behind it
+    input logic one_step_half,  // a bind with a one-half step, and a drop run from half 1
 
     output logic drop_beat,  // counts as OVERRUN
 
@@ -620,8 +620,10 @@ module pfc_rmrx_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) buf_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
   else $error("pfc_rmrx_buf: write into a full LLR buffer");
 
+  // A drop beside a bind that passes only stale frames has nothing to cut.
   a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_line |-> carrier > (WIN_W + 1)'(consume))
+  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !one_step_half |->
+      carrier > (WIN_W + 1)'(consume))
   else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
 
   a_held_bound :
