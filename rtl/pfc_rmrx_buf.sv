@@ -200,6 +200,7 @@ module pfc_rmrx_buf #(
   logic skip_direct;  // no half is left to carry the skipped beats
   logic [COUNT_W-1:0] finished_base;
   logic [COUNT_W-1:0] finished_alt;
+  logic [COUNT_W-1:0] finished_skip;  // with the RAM skip alone
 
   // A half that carries skipped beats ends its beat, so they are freed with it.
   always_comb begin
@@ -216,7 +217,9 @@ module pfc_rmrx_buf #(
   assign finished_now = finished_at[consume];
   // The skipped beats freed at once are added before the consume select.
   assign finished_base = finished_q + ((carrier == '0) ? COUNT_W'(skip_words) : '0);
-  assign finished_alt = finished_q + COUNT_W'(skip_beats);
+  // The bypass skip settles late, so both sums are ready before it selects.
+  assign finished_alt = bypass_skip ? finished_skip + 1'b1 : finished_skip;
+  assign finished_skip = finished_q + COUNT_W'(skip_words);
   assign finished_next = ((skip_direct && carrier != '0) ? finished_alt : finished_base) +
       finished_now;
 
@@ -540,6 +543,7 @@ module pfc_rmrx_buf #(
   assign skip_direct = (carrier == '0) || ((read_count == '0) && (consume == window_count_q));
   assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_beats : '0);
 
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_free <= '0;
@@ -549,6 +553,8 @@ module pfc_rmrx_buf #(
   end
 
   always_comb begin
+    logic [SKIP_W-1:0] carrier_skipped;  // after the RAM skip
+    carrier_skipped = '0;
     for (int i = 0; i < LINE; i++) begin
       line[0][i] = '{half: append_half[0], last_kept: (i + 1 == int'(carrier))};
       if (i < WINDOW && i < int'(window_count_q)) begin
@@ -567,7 +573,8 @@ module pfc_rmrx_buf #(
         line[0][i].half.cut = 1'b0;
       end
       if (i + 1 == int'(carrier)) begin
-        line[0][i].half.skipped = line[0][i].half.skipped + skip_beats;
+        carrier_skipped = line[0][i].half.skipped + skip_words;
+        line[0][i].half.skipped = bypass_skip ? carrier_skipped + 1'b1 : carrier_skipped;
       end
     end
     for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
