@@ -20,6 +20,7 @@ module pfc_rmrx_buf #(
     input logic                                  s_llr_tvalid,
 
     // Descriptor head and the entry behind it, compared with every held frame start
+    input logic                      compare_empty,  // the comparisons acted on found none
     input logic                      head_valid,
     input logic [pfc_pkg::TAG_W-1:0] head_tag,
     input logic                      next_valid,
@@ -29,8 +30,7 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
-    input logic bound_open,
-    input logic present_need_v,  // the present step of the bound frame has a v half
+    input logic one_step_half,  // a bind with a one-half step, and a drop run from half 1
 
     output logic drop_beat,  // counts as OVERRUN
 
@@ -41,18 +41,6 @@ module pfc_rmrx_buf #(
     output logic [2*CFG.lanes*pfc_pkg::LLR_W-1:0] store_llr,
     output logic [                           1:0] store_mrk,
     output logic [                    TIME_W-1:0] store_arrival,
-
-    // Stored beats ahead of the first frame start or cut, for the NO_DESC count
-    output logic [$clog2(CFG.llr_buf_depth+6)-1:0] stored_beats,
-    output logic                                   stored_clear,  // no stored beat has either
-
-    // Halves in the arrival stages, the older beat first
-    output logic [3:0] flight_valid,
-    output logic [3:0] flight_sof,
-    output logic [3:0] flight_eof,
-    output logic [7:0] flight_head,   // behind and match bits of each half
-    output logic [7:0] flight_next,   // the same for the entry behind the head
-    output logic       stored,        // the buffer RAM holds a beat or one is being read
 
     // Skipped stale beats freed in the last cycle, for the NO_DESC count
     output logic [$clog2(CFG.llr_buf_depth+5)-1:0] skip_free,
@@ -84,6 +72,13 @@ module pfc_rmrx_buf #(
     logic [TAG_W-1:0] distance;
     distance = tag - desc_tag;
     return {valid && (distance != '0) && !distance[TAG_W-1], valid && (distance == '0)};
+  endfunction
+
+  function automatic logic older(input logic [TAG_W-1:0] tag, input logic valid,
+                                 input logic [TAG_W-1:0] desc_tag);
+    logic [TAG_W-1:0] distance;
+    distance = tag - desc_tag;
+    return valid && distance[TAG_W-1];
   endfunction
 
   function automatic half_t with_compare(input half_t half);
@@ -170,6 +165,11 @@ module pfc_rmrx_buf #(
   logic [1:0] read_count;
   logic [1:0] bypass_size;
   logic [WIN_W+1:0] window_need;
+  logic [WIN_W+1:0] window_over;  // halves that a read or bypass needs consumed
+  logic window_room;
+  logic bypass_skip;  // the bypass beat is skipped
+  logic [SKIP_W-1:0] skip_beats;  // in the RAM and on the bypass
+  logic context_stale;  // the last half that went to the window is of a stale frame
 
   // OCCUPANCY
   // A beat is held until all its halves are consumed, and a step is consumed
@@ -200,6 +200,7 @@ module pfc_rmrx_buf #(
   logic skip_direct;  // no half is left to carry the skipped beats
   logic [COUNT_W-1:0] finished_base;
   logic [COUNT_W-1:0] finished_alt;
+  logic [COUNT_W-1:0] finished_skip;  // with the RAM skip alone
 
   // A half that carries skipped beats ends its beat, so they are freed with it.
   always_comb begin
@@ -216,7 +217,9 @@ module pfc_rmrx_buf #(
   assign finished_now = finished_at[consume];
   // The skipped beats freed at once are added before the consume select.
   assign finished_base = finished_q + ((carrier == '0) ? COUNT_W'(skip_words) : '0);
-  assign finished_alt = finished_q + COUNT_W'(skip_words);
+  // The bypass skip settles late, so both sums are ready before it selects.
+  assign finished_alt = bypass_skip ? finished_skip + 1'b1 : finished_skip;
+  assign finished_skip = finished_q + COUNT_W'(skip_words);
   assign finished_next = ((skip_direct && carrier != '0) ? finished_alt : finished_base) +
       finished_now;
 
@@ -230,11 +233,16 @@ module pfc_rmrx_buf #(
   // The buffer never holds more than BUF_DEPTH beats, so a full buffer takes
   // the beat exactly when this cycle's consume frees its oldest beat. That
   // beat ends in window entry 0 or 1, so consume is compared with 1 or 2
-  // only, and the full flag comes from registers.
+  // only, and the full flag comes from registers. A frame start that a drop
+  // run passes in the cycle of the bind ahead of it has its comparison in
+  // that slot, so it is held one slot more, and its half does not free the
+  // oldest beat now.
   assign full = held_before >= COUNT_W'(BUF_DEPTH);
-  assign frees_oldest = window_q[0].beat_last ? (consume != '0) : (consume > WIN_W'(1));
+  assign frees_oldest = window_q[0].beat_last ? (consume != '0) :
+      ((consume > WIN_W'(1)) && !one_step_half);
   assign drop = decide && full && !frees_oldest;
   assign accept = decide && !drop;
+  assign drop_beat = drop;
 
   // A dropped beat ends the frame at the last accepted beat, which is still
   // held and so cannot have left the window.
@@ -273,87 +281,57 @@ module pfc_rmrx_buf #(
     end
   end
 
-  // DROPS AT A SOFT RESET
-  // Beats in the arrival stages when a soft reset starts were taken before
-  // it, so they are still decided for OVERRUN. The younger one is decided a
-  // cycle later on copies of the counts, with the next step of the bound
-  // frame as its consume, because the step logic is reset by then. window_q
-  // is not reset and still holds the oldest beat.
-  logic reset_decide;
-  logic reset_drop;
-  logic younger_sof;
-  logic younger_drop;
-  logic rest_valid_q;  // the younger beat waits for its decision
-  logic [COUNT_W-1:0] rest_held_q;
-  logic rest_kept_q;  // the older beat was kept
-  logic [COUNT_W-1:0] rest_finished_q;
-  logic [WIN_W-1:0] rest_count_q;  // window halves
-  logic rest_bound_q;
-  logic rest_full;
-  logic rest_step;
-  logic rest_frees;
+  // INPUT BUFFER
+  // A read or a bypass is started only when its halves fit after this
+  // cycle's consume, so the window never overflows. Consume counts because a
+  // drop run can empty a full window, and the steps behind it must not wait
+  // for a refill. The compare with consume is a few bits wide and drives only
+  // enables. The RAM write is decided without it and may go to a word that
+  // is not kept. Words that are skipped in this cycle do not hold back a
+  // bypass.
+  assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
+  assign window_over = (window_need > (WIN_W + 2)'(WINDOW)) ? window_need - (WIN_W + 2)'(WINDOW) :
+      '0;
+  assign window_room = ((WIN_W + 2)'(consume) >= window_over);
+  assign ram_empty = (buf_level_q == RAM_LEVEL_W'(skip_words));
+  assign buf_read = !srst && !ram_empty && window_room;
+  assign bypass = accept && ram_empty && window_room;
+  assign buf_write = accept && !bypass;
 
-  assign reset_decide = arrive_valid_q[1] && srst && (!dead_q || arrive_sof);
-  assign reset_drop = reset_decide && full && !frees_oldest;
-  assign younger_sof = arrive_q[0].ctrl.user.sof[0] ||
-      (arrive_q[0].ctrl.user.sof[1] && !arrive_q[0].ctrl.user.partial);
+  // A beat that only continues a stale frame or starts stale ones is skipped
+  // on its way to the window, like the stale words of the RAM, so that a run
+  // of stale frames never fills the window and sends the beats behind it
+  // through the RAM. Its stale flags come from the head of the last cycle,
+  // which holds because the head only moves on to later tags. The first beat
+  // after a dropped one goes to the window, where the decision ends the cut
+  // at its frame start.
+  logic [1:0] early_sof;  // beat of the younger arrival stage
+  logic early_all_stale;
+  logic arrive_all_stale_q;
+
+  assign early_sof = {
+    arrive_q[0].ctrl.user.sof[1] && !arrive_q[0].ctrl.user.partial, arrive_q[0].ctrl.user.sof[0]
+  };
+  assign early_all_stale = !(early_sof[0] && !older(
+      arrive_q[0].ctrl.user.tag0, head_valid, head_tag
+  )) && !(early_sof[1] && !older(
+      arrive_q[0].ctrl.user.tag1, head_valid, head_tag
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rest_valid_q <= 1'b0;
-      rest_held_q <= '0;
-      rest_kept_q <= 1'b0;
-      rest_finished_q <= '0;
-      rest_count_q <= '0;
-      rest_bound_q <= 1'b0;
+      arrive_all_stale_q <= 1'b0;
     end else begin
-      rest_valid_q <= srst && arrive_valid_q[0] &&
-          (younger_sof || (reset_decide ? !reset_drop : !dead_q));
-      rest_held_q <= held_before;
-      rest_kept_q <= reset_decide && !reset_drop;
-      rest_finished_q <= finished_now;
-      rest_count_q <= count_base;
-      rest_bound_q <= bound_open;
+      arrive_all_stale_q <= early_all_stale;
     end
   end
 
-  assign rest_full = (rest_held_q + COUNT_W'(rest_kept_q) - rest_finished_q) >= COUNT_W'(BUF_DEPTH);
-  assign rest_step = rest_bound_q && (rest_count_q > WIN_W'(present_need_v));
-  assign rest_frees = rest_step && (window_q[0].beat_last || (present_need_v && window_q[1].beat_last));
-  assign younger_drop = rest_valid_q && rest_full && !rest_frees;
-
-  assign drop_beat = drop || reset_drop || younger_drop;
-
-  // IN FLIGHT
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        logic [TAG_W-1:0] tag;
-        tag = (h == 0) ? arrive_q[1-k].ctrl.user.tag0 : arrive_q[1-k].ctrl.user.tag1;
-        flight_valid[2*k+h] = arrive_valid_q[1-k] && ((h == 0) || !arrive_q[1-k].ctrl.user.partial);
-        flight_sof[2*k+h] = arrive_q[1-k].ctrl.user.sof[h];
-        flight_eof[2*k+h] = arrive_q[1-k].ctrl.user.eof[h];
-        flight_head[4*k+2*h+:2] = compare(tag, head_valid, head_tag);
-        flight_next[4*k+2*h+:2] = compare(tag, next_valid, next_tag);
-      end
-    end
-  end
-
-  assign stored = (buf_level_q != '0) || read_pending_q;
-
-  // INPUT BUFFER
-  // A read or a bypass is started only when its halves fit even if nothing
-  // is consumed meanwhile, so the window never overflows. Words that are
-  // skipped in this cycle do not hold back a bypass.
-  assign window_need = (WIN_W + 2)'(window_count_q) + (read_pending_q ? 'd2 : 'd0) + 'd2;
-  assign ram_empty = (buf_level_q == RAM_LEVEL_W'(skip_words));
-  assign buf_read = !srst && !ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign bypass = accept && ram_empty && (window_need <= (WIN_W + 2)'(WINDOW));
-  assign buf_write = accept && !bypass;
+  assign bypass_skip = bypass && context_stale && arrive_all_stale_q && (carrier != '0) && !dead_q;
+  assign skip_beats  = skip_words + SKIP_W'(bypass_skip);
   // The RAM takes every beat that would be stored, before the drop decision,
   // and only the write pointer waits for it. A dropped beat lands in the free
   // word that the next stored beat overwrites.
-  assign ram_write = decide && !(ram_empty && (window_need <= (WIN_W + 2)'(WINDOW)));
+  assign ram_write   = decide && !(ram_empty && (window_need <= (WIN_W + 2)'(WINDOW)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,6 +361,7 @@ module pfc_rmrx_buf #(
 
   // STALE FRAMES IN THE RAM
   logic [1:0] arrive_sof_half;
+  logic [1:0] read_dead;  // per half of the word read in the last cycle
 
   assign arrive_sof_half = {
     arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial, arrive_q[1].ctrl.user.sof[0]
@@ -396,6 +375,7 @@ module pfc_rmrx_buf #(
       .clk              (clk),
       .rst_n            (rst_n),
       .srst             (srst),
+      .compare_empty    (compare_empty),
       .head_valid       (head_valid),
       .head_tag         (head_tag),
       .next_valid       (next_valid),
@@ -413,6 +393,8 @@ module pfc_rmrx_buf #(
       .skip_words       (skip_words),
       .skip_sof         (skip_sof),
       .read_addr        (read_addr),
+      .read_dead        (read_dead),
+      .context_stale    (context_stale),
       .ahead_valid      (ahead_valid),
       .ahead_behind     (ahead_behind),
       .ahead_behind_next(ahead_behind_next)
@@ -435,49 +417,6 @@ module pfc_rmrx_buf #(
         read_cut_q <= buf_cut_q[read_addr] || cut_read;
       end
     end
-  end
-
-  // STORED BEATS AT A SOFT RESET
-  // Frame starts of the stored beats are kept in flops beside the RAM, so
-  // that a soft reset can count the stored beats of a frame with no
-  // descriptor without reading the RAM. The word being read comes first.
-  logic [RAM_DEPTH-1:0] buf_sof_first_q;  // frame start in half 0
-  logic [RAM_DEPTH-1:0] buf_sof_second_q;  // frame start in half 1
-  logic read_sof_first_q;
-  logic read_sof_second_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_sof_first_q   <= '0;
-      buf_sof_second_q  <= '0;
-      read_sof_first_q  <= 1'b0;
-      read_sof_second_q <= 1'b0;
-    end else begin
-      if (ram_write) begin
-        buf_sof_first_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[0];
-        buf_sof_second_q[buf_wr_q] <= arrive_q[1].ctrl.user.sof[1] && !arrive_q[1].ctrl.user.partial;
-      end
-      if (buf_read) begin
-        read_sof_first_q  <= buf_sof_first_q[read_addr];
-        read_sof_second_q <= buf_sof_second_q[read_addr];
-      end
-    end
-  end
-
-  always_comb begin
-    logic open;
-    logic [RAM_PTR_W-1:0] word;
-    open = read_pending_q ? !(read_sof_first_q || read_sof_second_q || read_cut_q) : 1'b1;
-    stored_beats = $bits(stored_beats)'(read_pending_q && !read_sof_first_q);
-    word = buf_rd_q;
-    for (int k = 0; k < RAM_DEPTH; k++) begin
-      if (open && k < int'(buf_level_q)) begin
-        stored_beats = stored_beats + $bits(stored_beats)'(!buf_sof_first_q[word]);
-        open = !(buf_sof_first_q[word] || buf_sof_second_q[word] || buf_cut_q[word]);
-      end
-      word = (word == RAM_PTR_W'(RAM_DEPTH - 1)) ? '0 : word + 1'b1;
-    end
-    stored_clear = open;
   end
 
   // HALF STORE WRITE
@@ -528,7 +467,7 @@ module pfc_rmrx_buf #(
 
   // UNPACK WINDOW
   function automatic half_t make_half(input beat_ctrl_t ctrl, input logic second,
-                                      input logic entered);
+                                      input logic entered, input logic dead);
     half_t half;
     half.index = ctrl.index + INDEX_W'(second);
     half.sof = ctrl.user.sof[second];
@@ -539,13 +478,14 @@ module pfc_rmrx_buf #(
     half.beat_last = second || ctrl.user.partial;
     half.entered = entered;
     half.skipped = '0;
+    half.dead = dead;
     return with_compare(half);
   endfunction
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_half[k]   = make_half(read_ctrl, k[0], 1'b0);
-      bypass_half[k] = make_half(write_ctrl, k[0], 1'b1);
+      read_half[k]   = make_half(read_ctrl, k[0], 1'b0, read_dead[k] || compare_empty);
+      bypass_half[k] = make_half(write_ctrl, k[0], 1'b1, 1'b0);
     end
     read_count = !read_pending_q ? 2'd0 : read_ctrl.user.partial ? 2'd1 : 2'd2;
     bypass_size = arrive_q[1].ctrl.user.partial ? 2'd1 : 2'd2;
@@ -564,6 +504,7 @@ module pfc_rmrx_buf #(
     for (int i = 0; i < WINDOW; i++) begin
       window_compare[i] = with_compare(window_q[i]);
       window_compare[i].entered = 1'b0;
+      window_compare[i].dead = window_q[i].dead || compare_empty;
     end
   end
 
@@ -600,7 +541,8 @@ module pfc_rmrx_buf #(
   // the skip waits.
   assign skip_hold = (carrier == '0) && decide && full;
   assign skip_direct = (carrier == '0) || ((read_count == '0) && (consume == window_count_q));
-  assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_words : '0);
+  assign skip_free_next = skipped_at[consume] + (skip_direct ? skip_beats : '0);
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -611,6 +553,8 @@ module pfc_rmrx_buf #(
   end
 
   always_comb begin
+    logic [SKIP_W-1:0] carrier_skipped;  // after the RAM skip
+    carrier_skipped = '0;
     for (int i = 0; i < LINE; i++) begin
       line[0][i] = '{half: append_half[0], last_kept: (i + 1 == int'(carrier))};
       if (i < WINDOW && i < int'(window_count_q)) begin
@@ -623,8 +567,14 @@ module pfc_rmrx_buf #(
         end
       end
       if (i + 1 == int'(carrier) && skip_words != '0) begin
-        line[0][i].half.skipped = line[0][i].half.skipped + skip_words;
         line[0][i].half.cut = buf_cut_q[skip_last] || (line[0][i].half.cut && !skip_sof);
+      end
+      if (i + 1 == int'(carrier) && bypass_skip && arrive_sof_half != '0) begin
+        line[0][i].half.cut = 1'b0;
+      end
+      if (i + 1 == int'(carrier)) begin
+        carrier_skipped = line[0][i].half.skipped + skip_words;
+        line[0][i].half.skipped = bypass_skip ? carrier_skipped + 1'b1 : carrier_skipped;
       end
     end
     for (int stage = 0; stage < SHIFT_STAGES; stage++) begin
@@ -651,7 +601,7 @@ module pfc_rmrx_buf #(
     end else if (srst) begin
       window_count_q <= '0;
     end else begin
-      window_count_q <= bypass ? count_base + WIN_W'(bypass_size) : count_base;
+      window_count_q <= (bypass && !bypass_skip) ? count_base + WIN_W'(bypass_size) : count_base;
     end
   end
 
@@ -677,8 +627,10 @@ module pfc_rmrx_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) buf_write |-> buf_level_q < RAM_LEVEL_W'(RAM_DEPTH))
   else $error("pfc_rmrx_buf: write into a full LLR buffer");
 
+  // A drop beside a bind that passes only stale frames has nothing to cut.
   a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_line |-> carrier > (WIN_W + 1)'(consume))
+  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !one_step_half |->
+      carrier > (WIN_W + 1)'(consume))
   else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
 
   a_held_bound :
@@ -692,22 +644,13 @@ module pfc_rmrx_buf #(
 
   a_overrun_rule :
   assert property (@(posedge clk) disable iff (!rst_n) decide |->
-      drop == ((held_before - finished_now) >= COUNT_W'(BUF_DEPTH)))
+      drop == ((held_before - (one_step_half ? finished_at[1] : finished_now)) >=
+               COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
-
-  a_one_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({drop, reset_drop, younger_drop}))
-  else $error("pfc_rmrx_buf: two overrun decisions in one cycle");
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_count_q <= WIN_W'(WINDOW))
   else $error("pfc_rmrx_buf: window overflow");
-
-  a_stored_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |->
-      read_sof_first_q == buf_rdata.user.sof[0] &&
-      read_sof_second_q == (buf_rdata.user.sof[1] && !buf_rdata.user.partial))
-  else $error("pfc_rmrx_buf: frame-start flags differ from the stored beat");
 
   a_consume_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WIN_W'(consume) <= window_count_q)

@@ -23,6 +23,7 @@ module pfc_rmrx_step #(
     // verilator lint_on UNUSEDSIGNAL
     input logic [pfc_pkg::pfc_types#(CFG)::RECORD_W-1:0] dec_head_record,
     input logic dec_head_fresh,
+    input logic dec_next_fresh,
     input logic [pfc_pkg::pfc_types#(CFG)::PROC_W-1:0] dec_head_active,
     input logic [pfc_pkg::OFS_W-1:0] dec_head_offset,
 
@@ -49,12 +50,6 @@ module pfc_rmrx_step #(
     output logic [1:0] skip_count,
     output logic nodesc_skip,
     output logic state_nodesc,
-    output logic nodesc_open,  // the drop of a frame with no descriptor goes on
-    output logic bound_open,  // a bound frame still expects steps after this cycle
-    output logic [2:0] bound_need_v,  // of its next three steps, valid in the next cycle
-    output logic [2:0] bound_left,  // it expects one, two or three more steps
-    output logic [5:0] desc_need_v,  // first three steps of the last head and next entry
-    output logic chain_break,  // the next step of a frame bound after this cycle starts a run
     output logic go_nodesc,
     output logic drop_g0,
     output logic drop_take,
@@ -240,8 +235,12 @@ module pfc_rmrx_step #(
   logic [T_W-1:0] head_period_len_q;
   logic [T_W-1:0] next_period_len_q;
   logic [T_W-1:0] head_period_len;
+  logic head_fresh_q;
+  logic next_fresh_q;
+  logic head_fresh;  // decides the run start, which the slot check reads
 
   assign head_need_v = took_q ? next_need_v_q : head_need_v_q;
+  assign head_fresh = took_q ? next_fresh_q : head_fresh_q;
   assign head_period_len = took_q ? next_period_len_q : head_period_len_q;
   assign punct_later = punct_after(punct_after(punct_q, frame_rate_q), frame_rate_q);
   assign bound_later_need_v = code[frame_slot_q].punct[frame_rate_q][punct_later];
@@ -255,7 +254,11 @@ module pfc_rmrx_step #(
       bound_period_len_q <= '0;
       head_period_len_q <= '0;
       next_period_len_q <= '0;
+      head_fresh_q <= 1'b0;
+      next_fresh_q <= 1'b0;
     end else begin
+      head_fresh_q <= dec_head_fresh;
+      next_fresh_q <= dec_next_fresh;
       head_need_v_q <= first_need_v(dec_head.slot, dec_head.rate, code);
       next_need_v_q <= first_need_v(dec_next.slot, dec_next.rate, code);
       head_period_len_q <= code[dec_head.slot].t;
@@ -413,7 +416,7 @@ module pfc_rmrx_step #(
       f_phase = start_phase;
       f_period = start_period;
       f_first = 1'b1;
-      f_fresh = dec_head_fresh;
+      f_fresh = head_fresh;
     end else begin
       f_slot = frame_slot_q;
       f_rate = frame_rate_q;
@@ -469,8 +472,9 @@ module pfc_rmrx_step #(
       drop_g0 = go_nodesc;
     end
 
-    // The frame start at the head of the window is settled first
-    if (g0_valid && (!g0.sof || go_nodesc_take) && !close_prev && lost_ahead) begin
+    // The frame start at the head of the window is settled first. A lone
+    // close is no take, so a lost descriptor ahead is taken beside it.
+    if (g0_valid && (!g0.sof || go_nodesc_take) && lost_ahead) begin
       lost = 1'b1;
     end
 
@@ -552,10 +556,6 @@ module pfc_rmrx_step #(
   assign take = bind_now || lost_any;
   assign nodesc_skip = nodesc_skip1 || nodesc_skip2;
   assign state_nodesc = (state_q == ST_NODESC);
-  assign nodesc_open = (state_next == ST_NODESC);
-  assign bound_open = (state_next == ST_BOUND);
-  assign bound_need_v[1:0] = bound_need_v_q;
-  assign desc_need_v = {next_need_v_q, head_need_v_q};
   assign step_close = make_close || (make_step && close_prev);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,7 +600,7 @@ module pfc_rmrx_step #(
         frame_active_q <= dec_head_active;
         frame_offset_q <= dec_head_offset;
         lost_break_q <= 1'b0;
-        if (dec_head_fresh) begin
+        if (head_fresh) begin
           broken_q <= 1'b0;
         end
       end
@@ -624,7 +624,7 @@ module pfc_rmrx_step #(
         end
       end else if (bind_now) begin
         frame_first_q <= 1'b1;
-        frame_fresh_q <= dec_head_fresh;
+        frame_fresh_q <= head_fresh;
       end
 
       state_q <= state_next;
@@ -634,60 +634,6 @@ module pfc_rmrx_step #(
 
     end
   end
-
-  // RUN START AFTER THIS CYCLE
-  // Read by the NO_DESC count at a soft reset only. It follows broken_q,
-  // lost_break_q and frame_fresh_q as this cycle's decision leaves them.
-  logic broken_next;
-  logic lost_break_next;
-  logic bound_fresh_next;
-
-  assign broken_next = (make_step && step_short) || make_close ||
-      (broken_q && !make_step && !(bind_now && dec_head_fresh));
-  assign lost_break_next = !bind_now && (lost_any || lost_break_q);
-  assign bound_fresh_next = bound_open && !make_step && (bind_now ? dec_head_fresh : frame_fresh_q);
-  assign chain_break = broken_next || lost_break_next || bound_fresh_next;
-
-  // STEPS LEFT
-  // Read by the NO_DESC count at a soft reset only, so the sum stays off the
-  // decision.
-  logic [LEN_W:0] steps_left;
-
-  assign steps_left = (LEN_W + 1)'(data_left_q) +
-      (frame_term_q ? (LEN_W + 1)'(tail_now - tail_count_q) : '0);
-  assign bound_left = (state_q != ST_BOUND) ? 3'b000 :
-      {steps_left == (LEN_W + 1)'(3), steps_left == (LEN_W + 1)'(2), steps_left == (LEN_W + 1)'(1)};
-
-  // The need-v bit of the third step ahead is registered as this cycle's
-  // decision leaves it, because a soft reset holds punct_q and the frame
-  // fields but not the need-v bits of the two steps before it. It follows
-  // bound_need_v_q, with both candidates taken from registers.
-  logic [1:0] head_fourth_punct;
-  logic head_fourth_need_v;
-  logic bound_fourth_need_v;
-  logic third_need_v_q;
-
-  assign head_fourth_punct = punct_after(
-      punct_after(punct_after(2'd0, dec_head.rate), dec_head.rate), dec_head.rate
-  );
-  assign head_fourth_need_v = code[dec_head.slot].punct[dec_head.rate][head_fourth_punct];
-  assign bound_fourth_need_v = code[frame_slot_q].punct[frame_rate_q][punct_after(
-      punct_later, frame_rate_q
-  )];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      third_need_v_q <= 1'b0;
-    end else if (make_step && !bound) begin
-      third_need_v_q <= head_fourth_need_v;
-    end else if (make_step) begin
-      third_need_v_q <= bound_fourth_need_v;
-    end else if (bind_now) begin
-      third_need_v_q <= head_need_v[2];
-    end
-  end
-
-  assign bound_need_v[2] = third_need_v_q;
 
   // STEP RECORD
 
@@ -733,17 +679,14 @@ module pfc_rmrx_step #(
       bound_need_v_q == table_bound_need_v)
   else $error("pfc_rmrx_step: registered need-v bits differ from the table");
 
-  a_third_need_v :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_BOUND) |->
-      third_need_v_q == code[frame_slot_q].punct[frame_rate_q][punct_after(
-      punct_after(punct_q, frame_rate_q), frame_rate_q
-  )])
-  else $error("pfc_rmrx_step: registered need-v bit of the third step differs from the table");
-
   a_head_need_v :
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |->
       head_need_v == table_head_need_v)
   else $error("pfc_rmrx_step: registered need-v bits of the head differ from the table");
+
+  a_head_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_now |-> head_fresh == dec_head_fresh)
+  else $error("pfc_rmrx_step: registered fresh bit of the head differs from the head");
 
   a_end_flags :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,7 +20,12 @@ module tb_pfc_rmrx;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int PACK = 1;  // packing allowance P of the slot rule
   localparam int TAKE_SPACING = 1;  // slots from one descriptor take to the next
-  localparam int OWED_DELAY = 8;  // first soft reset cycle to the first count of beats it finds
+  // A descriptor pushed at edge e takes part in the comparisons of slot
+  // e + OPEN_AFTER and later, and the descriptor queue of pfc_sched shows it
+  // on the head interface from cycle e + QUEUE_DELAY.
+  localparam int OPEN_AFTER = 3;
+  localparam int QUEUE_DELAY = 6;
+  localparam int COUNT_WINDOW = 24;  // W, the latest NO_DESC or OVERRUN count after the rule's discard
 
   typedef pfc_types#(CFG)::desc_t desc_t;
   typedef pfc_types#(CFG)::ctx_t ctx_t;
@@ -57,6 +62,7 @@ module tb_pfc_rmrx;
     int    stale_count;   // further frames with stale tags sent ahead of this one
     int    stale_steps;   // their length in steps, 0 for 1 to 5
     int    pause;         // idle cycles ahead of its halves and those of its stale frames
+    int    push;          // edge of the descriptor push
   } frame_t;
 
   typedef struct {
@@ -107,7 +113,15 @@ module tb_pfc_rmrx;
   int exp_long;
   int exp_lost;
   int capacity_edges;  // beats kept only because a step in the slot before freed one
-  int exp_owed;  // NO_DESC beats taken before the reset cycle given to the model
+
+  // NO_DESC and OVERRUN by the slot rule, one entry per counted beat in beat order
+  typedef struct {
+    int discard;   // cycle of the discard the rule gives
+    bit optional;  // discarded within W cycles before a soft reset
+  } rule_count_t;
+
+  rule_count_t model_no_desc[$];  // of the last model run
+  rule_count_t model_overrun[$];
   bit two_step_start[4][2];  // two-step frames bound, by rate and half of the frame start
   bit two_step_after_lost[4];  // the same, bound right after a lost take
   bit two_step_slot[4][2];  // two-step frames bound, by rate and code slot
@@ -267,6 +281,7 @@ module tb_pfc_rmrx;
       f.stale_count = 0;
       f.stale_steps = 0;
       f.pause = 0;
+      f.push = -1000000;
       if ($urandom_range(99) < error_pct) begin
         f.fate = fate_e'(1 + $urandom_range(3));
         if (!allow_lost && f.fate == FATE_LOST) f.fate = FATE_LONG;
@@ -311,6 +326,7 @@ module tb_pfc_rmrx;
     f.stale_count = 0;
     f.stale_steps = 0;
     f.pause = 0;
+    f.push = -1000000;
     frames.push_back(f);
   endtask
 
@@ -526,13 +542,15 @@ module tb_pfc_rmrx;
   // Steps are taken in stream order, each with the arrival cycle of its last
   // LLR, and the buffer occupancy follows from the slots given so far. Beyond
   // the slot rule the model applies the rules that the descriptor head
-  // imposes: at most one descriptor take per slot, the compares of a frame start
-  // begin in the slot in which its beat arrives at the earliest, a frame is
-  // bound in the slot of its first step, and a frame with no complete step
-  // or a close that no first step carries takes a slot of its own.
+  // imposes: at most one descriptor take per slot, the comparisons of a frame
+  // start run in fixed slots whatever the buffer holds and see only the
+  // descriptors open in them, a frame is bound in the slot of its first step,
+  // and a frame with no complete step or a close that no first step carries
+  // takes a slot of its own.
   typedef struct {
     int cycle;
-    int last_slot_of_beat;  // latest slot of a step with an LLR in the beat
+    int last_slot_of_beat;  // latest slot of a step with an LLR in it, or that holds its frame start in half 1
+    int start_hold;  // last slot that holds its frame start in half 0
     int pending;  // halves of incomplete steps
     bit never;  // dropped, or discarded after a drop before any frame start
   } held_t;
@@ -559,6 +577,11 @@ module tb_pfc_rmrx;
   bit close_by_nodesc;  // it was revealed by a frame with no descriptor
   int nodesc_run;  // halves of that frame so far
 
+  function automatic int hold_of(int index);
+    return (held[index].start_hold > held[index].last_slot_of_beat) ? held[index].start_hold :
+        held[index].last_slot_of_beat;
+  endfunction
+
   task automatic run_model(int first_cycle, int reset_cycle = -1);
     int mode;  // 0 drop, 1 bound, 2 no descriptor, 3 long excess
     int head;
@@ -568,6 +591,7 @@ module tb_pfc_rmrx;
     half_t pend_half;
     int u_beat;
     int lost_count;
+    int compare_slot;
     bit dead;
     int last_take_two_step;  // rate and code slot of a two-step frame bound by the last take, or -1
 
@@ -611,7 +635,8 @@ module tb_pfc_rmrx;
     no_desc_half.delete();
     beat_edge.delete();
     beat_overrun.delete();
-    exp_owed = 0;
+    model_no_desc.delete();
+    model_overrun.delete();
 
     foreach (beats[b]) begin
       int cycle;
@@ -620,8 +645,8 @@ module tb_pfc_rmrx;
       bit nodesc;
       cycle = beats[b].cycle;
       if (reset_cycle >= 0 && cycle >= reset_cycle) begin
-        count_owed(reset_cycle);
-        reset_cycle = -1;
+        rule_counts(reset_cycle);
+        reset_cycle = -2;
       end
       no_desc_half.push_back(-1);
       beat_edge.push_back(1'b0);
@@ -634,7 +659,7 @@ module tb_pfc_rmrx;
         bit counting;
         counting = 1'b0;
         foreach (held[i]) begin
-          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || hold_of(i) >= cycle)) begin
             counting = 1'b1;
           end
           if (counting && held[i].cycle < cycle && !held[i].never) begin
@@ -652,7 +677,9 @@ module tb_pfc_rmrx;
         before_release = 0;
         foreach (held[i]) begin
           if (held[i].cycle == cycle - 1 || (held[i].cycle < cycle - 1 &&
-              (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle - 1))) begin
+              (held[i].pending > 0 || hold_of(
+                  i
+              ) >= cycle - 1))) begin
             counting = 1'b1;
           end
           if (counting && held[i].cycle < cycle && !held[i].never) begin
@@ -669,7 +696,7 @@ module tb_pfc_rmrx;
         string list;
         list = "";
         foreach (held[i]) begin
-          if (held[i].cycle < cycle && (held[i].pending > 0 || held[i].last_slot_of_beat >= cycle)) begin
+          if (held[i].cycle < cycle && (held[i].pending > 0 || hold_of(i) >= cycle)) begin
             list = {list, $sformatf(" %0d", i)};
           end
         end
@@ -679,7 +706,8 @@ module tb_pfc_rmrx;
       // Beats after a dropped one are discarded up to the next frame start,
       // so they are neither held nor counted as OVERRUN.
       if (dead && !beats[b].user[1] && !(beats[b].user[2] && !beats[b].user[0])) begin
-        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                       never: 1'b1});
         continue;
       end
       // Overrun
@@ -691,13 +719,15 @@ module tb_pfc_rmrx;
           end_frame(1'b1, cycle);
         end
         mode = 0;
-        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b1});
+        held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                       never: 1'b1});
         dead = 1'b1;
         continue;
       end
 
       dead = 1'b0;
-      held.push_back('{cycle: cycle, last_slot_of_beat: -1000, pending: 0, never: 1'b0});
+      held.push_back('{cycle: cycle, last_slot_of_beat: -1000, start_hold: -1000, pending: 0,
+                     never: 1'b0});
       count  = beats[b].user[0] ? 1 : 2;
       nodesc = 1'b0;
       for (int k = 0; k < count; k++) begin
@@ -721,7 +751,11 @@ module tb_pfc_rmrx;
           end
           mode = 2;
           lost_count = 0;
-          while (head < frames.size()) begin
+          // The frame start is compared in consecutive slots from the one
+          // before its beat or the slot of the last take, whichever is later,
+          // and a comparison sees only the descriptors open in its slot.
+          compare_slot = (cycle - 1 > head_free - TAKE_SPACING) ? cycle - 1 : head_free - TAKE_SPACING;
+          while (head < frames.size() && frames[head].push + OPEN_AFTER <= compare_slot) begin
             int distance;
             distance = (x.tag - int'(frames[head].desc.tag)) & 16'hffff;
             if (distance == 0) begin
@@ -765,12 +799,20 @@ module tb_pfc_rmrx;
               end
               broken = 1'b1;
               head++;
+              compare_slot++;
             end else begin
               break;
             end
           end
           if (lost_count > 0) begin
             head_free = ((cycle > head_free) ? cycle : head_free) + TAKE_SPACING * lost_count;
+          end
+          // The buffer holds the frame start through the slot in which its
+          // last comparison acts. For a dropped half 0 that is its own hold.
+          if (k == 0) begin
+            held[held.size()-1].start_hold = compare_slot + 1;
+          end else if (held[held.size()-1].last_slot_of_beat < compare_slot + 1) begin
+            held[held.size()-1].last_slot_of_beat = compare_slot + 1;
           end
           // A frame start with no descriptor cannot carry the close it reveals.
           if (mode == 2) begin
@@ -933,27 +975,50 @@ module tb_pfc_rmrx;
         if ($test$plusargs("DUMP")) $display("model nodesc beat %0d cycle %0d", b, cycle);
       end
     end
-    if (reset_cycle >= 0) count_owed(reset_cycle);
+    if (reset_cycle != -2) rule_counts(reset_cycle);
   endtask
 
-  // A soft reset flushes the beats the buffer holds. A beat dropped for want
-  // of a descriptor counts only when no LLR ahead of its first dropped half
-  // belongs to a step that is incomplete or has its slot in the reset cycle
-  // or later. Half 1 of a beat whose half 0 is dropped lies behind the drop.
-  task automatic count_owed(int reset_cycle);
-    bit flushed;
-    flushed  = 1'b0;
-    exp_owed = 0;
+  // The rule discards a beat dropped for want of a descriptor in the first
+  // cycle in which no LLR ahead of its first dropped half is held, and no
+  // earlier than the cycle in which it is taken. An LLR of an incomplete step
+  // is held until the step completes. Half 1 of a beat whose half 0 is
+  // dropped lies behind the drop. A beat dropped for a full buffer is
+  // discarded in the cycle in which it is taken.
+  //
+  // With a soft reset first seen in cycle reset_cycle, only beats taken
+  // before it are given. A beat discarded within W cycles before the reset
+  // may count or not, and one discarded later is flushed and never counts.
+  task automatic rule_counts(int reset_cycle);
+    int ahead;  // latest slot of an LLR so far
+    bit blocked;  // an LLR so far belongs to an incomplete step
+    model_no_desc.delete();
+    model_overrun.delete();
+    ahead   = -1000000;
+    blocked = 1'b0;
     foreach (held[i]) begin
       int slot;
-      bit holds;
       slot = held[i].last_slot_of_beat;
       if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
-      holds = (held[i].pending > 0 || slot >= reset_cycle);
-      if (no_desc_half[i] == 0 && !flushed) exp_owed++;
-      if (holds) flushed = 1'b1;
-      if (no_desc_half[i] == 1 && !flushed) exp_owed++;
+      if (held[i].start_hold > ahead) ahead = held[i].start_hold;
+      if (no_desc_half[i] == 0) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
+      if (held[i].pending > 0) blocked = 1'b1;
+      if (slot > ahead) ahead = slot;
+      if (no_desc_half[i] == 1) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
+      if (beat_overrun[i]) add_rule(model_overrun, held[i].cycle, -1000000, 1'b0, reset_cycle);
     end
+  endtask
+
+  task automatic add_rule(ref rule_count_t list[$], input int taken, input int ahead,
+                          input bit blocked, input int reset_cycle);
+    rule_count_t entry;
+    if (blocked) return;
+    entry.discard  = (ahead + 1 > taken) ? ahead + 1 : taken;
+    entry.optional = 1'b0;
+    if (reset_cycle >= 0) begin
+      if (entry.discard >= reset_cycle) return;
+      entry.optional = (entry.discard >= reset_cycle - COUNT_WINDOW);
+    end
+    list.push_back(entry);
   endtask
 
   // A close that is not carried by the next frame's first step takes a slot
@@ -1035,11 +1100,20 @@ module tb_pfc_rmrx;
   int got_lost;
   int got_steps;
   int got_closes;
-  int got_owed;
-  int owed_count;
-  int owed_reset;  // first cycle of the soft reset
-  int owed_first = -1;  // cycles whose NO_DESC counts belong to the stream a soft reset cut
-  int owed_last;
+
+  // Counts checked against the rule, across a soft reset when the lists of
+  // the cut stream are carried over
+  rule_count_t rule_no_desc[$];
+  rule_count_t rule_overrun[$];
+  bit rule_active = 1'b0;
+  bit rule_carry = 1'b0;  // the next run appends to the lists
+  bit rule_carried;  // the lists hold a stream cut by a soft reset
+  int rule_counted[2];  // NO_DESC, OVERRUN
+  int rule_due[2];  // entries whose window has passed, optional ones skipped
+  int rule_passed[2];  // entries passed for the lower bound
+  int rule_open[2];  // entries discarded up to this cycle
+  int rule_optional[2];
+  int rule_lag[2];  // latest count after its discard, taking the counts in beat order
   int max_wait_seen;
   int seed;
   string scenario;
@@ -1083,8 +1157,14 @@ module tb_pfc_rmrx;
     end
   endtask
 
+  // A descriptor is shown from QUEUE_DELAY cycles after its push, and the
+  // head interface is shown for the cycle after this edge.
+  function automatic bit shown(int index);
+    return index < frames.size() && cycle + 1 >= frames[index].push + QUEUE_DELAY;
+  endfunction
+
   task automatic show_head(int index);
-    dec_head_valid <= (index < frames.size());
+    dec_head_valid <= shown(index);
     dec_head <= '0;
     dec_head_record <= '0;
     dec_head_fresh <= 1'b0;
@@ -1092,7 +1172,7 @@ module tb_pfc_rmrx;
     dec_head_len_periods <= '0;
     dec_head_active <= '0;
     dec_head_offset <= '0;
-    if (index < frames.size()) begin
+    if (shown(index)) begin
       frame_t f;
       int t;
       f = frames[index];
@@ -1107,16 +1187,56 @@ module tb_pfc_rmrx;
     end
 
     // Entry behind the head
-    dec_next_valid <= (index + 1 < frames.size());
+    dec_next_valid <= shown(index) && shown(index + 1);
     dec_next <= '0;
     dec_next_fresh <= 1'b0;
     dec_next_len_mod <= '0;
-    if (index + 1 < frames.size()) begin
+    if (shown(index) && shown(index + 1)) begin
       frame_t f;
       f = frames[index+1];
       dec_next <= f.desc;
       dec_next_fresh <= f.fresh;
       dec_next_len_mod <= PHASE_W'(int'(f.desc.length) % code[f.desc.slot].t);
+    end
+  endtask
+
+  // A count must come no earlier than the discard that the rule gives and no
+  // later than W cycles after it. The entries are in beat order, which is the
+  // order of their discards, so the bounds of a cycle are two list positions.
+  task automatic rule_check(int kind, ref rule_count_t list[$], input bit pulse);
+    string name;
+    name = (kind == 0) ? "NO_DESC" : "OVERRUN";
+    rule_counted[kind] += int'(pulse);
+    if (pulse && $test$plusargs("DUMP")) $display("rtl %s cycle %0d", name, cycle);
+    if (pulse && rule_counted[kind] <= list.size() &&
+        cycle - list[rule_counted[kind]-1].discard > rule_lag[kind]) begin
+      rule_lag[kind] = cycle - list[rule_counted[kind]-1].discard;
+    end
+    while (rule_open[kind] < list.size() && list[rule_open[kind]].discard <= cycle) begin
+      rule_open[kind]++;
+    end
+    while (rule_passed[kind] < list.size() &&
+           list[rule_passed[kind]].discard + COUNT_WINDOW < cycle) begin
+      if (!list[rule_passed[kind]].optional) rule_due[kind]++;
+      rule_passed[kind]++;
+    end
+    if (rule_counted[kind] > rule_open[kind]) begin
+      error($sformatf(
+            "%s count %0d, but the rule has discarded %0d beats by this cycle",
+            name,
+            rule_counted[kind],
+            rule_open[kind]
+            ));
+      rule_counted[kind] = rule_open[kind];
+    end else if (rule_counted[kind] < rule_due[kind]) begin
+      error($sformatf(
+            "%s count %0d, but %0d beats were discarded more than %0d cycles ago",
+            name,
+            rule_counted[kind],
+            rule_due[kind],
+            COUNT_WINDOW
+            ));
+      rule_counted[kind] = rule_due[kind];
     end
   endtask
 
@@ -1253,23 +1373,15 @@ module tb_pfc_rmrx;
     end
 
     // Events
-    if (rst_n && owed_first >= 0 && cycle >= owed_first && cycle <= owed_last) begin
-      got_owed += int'(events.pulse[CNT_NO_DESC]);
-      if (events.pulse[CNT_NO_DESC] && !checking && $test$plusargs("DUMP"))
-        $display("rtl nodesc cycle %0d", cycle);
-      if (cycle == owed_reset - 1) begin
-        owed_last = owed_reset + OWED_DELAY - 1 + ((owed_count > got_owed) ? owed_count - got_owed : 0);
-      end
+    if (rst_n && rule_active) begin
+      rule_check(0, rule_no_desc, events.pulse[CNT_NO_DESC]);
+      rule_check(1, rule_overrun, events.pulse[CNT_OVERRUN]);
     end
     if (rst_n && checking) begin
       got_overrun += int'(events.pulse[CNT_OVERRUN]);
       if (events.pulse[CNT_OVERRUN] && $test$plusargs("DUMP"))
         $display("rtl overrun cycle %0d", cycle);
-      // A NO_DESC count before the first beat of the stream is one of the
-      // stream cut by the reset.
-      if ((owed_first >= 0) ? (cycle > owed_last) : (beats.size() != 0 && cycle >= beats[0].cycle)) begin
-        got_no_desc += int'(events.pulse[CNT_NO_DESC]);
-      end
+      got_no_desc += int'(events.pulse[CNT_NO_DESC]);
       if (events.pulse[CNT_NO_DESC] && $test$plusargs("DUMP"))
         $display("rtl nodesc cycle %0d", cycle);
       got_underrun += int'(events.pulse[CNT_UNDERRUN]);
@@ -1367,6 +1479,30 @@ module tb_pfc_rmrx;
     got_steps = 0;
     got_closes = 0;
     max_wait_seen = 0;
+    rule_start();
+  endtask
+
+  // The counts of the model run take over the checked lists, or join a cut
+  // stream's lists behind a soft reset.
+  task automatic rule_start();
+    if (!rule_carry) begin
+      rule_no_desc.delete();
+      rule_overrun.delete();
+      rule_counted = '{0, 0};
+      rule_due = '{0, 0};
+      rule_passed = '{0, 0};
+      rule_open = '{0, 0};
+      rule_lag = '{0, 0};
+      rule_carried = 1'b0;
+    end
+    foreach (model_no_desc[i]) rule_no_desc.push_back(model_no_desc[i]);
+    foreach (model_overrun[i]) rule_overrun.push_back(model_overrun[i]);
+    rule_optional = '{0, 0};
+    foreach (rule_no_desc[i]) rule_optional[0] += int'(rule_no_desc[i].optional);
+    foreach (rule_overrun[i]) rule_optional[1] += int'(rule_overrun[i].optional);
+    rule_carried = rule_carried || rule_carry;
+    rule_carry   = 1'b0;
+    rule_active  = 1'b1;
   endtask
 
   task automatic finish(string name);
@@ -1381,7 +1517,32 @@ module tb_pfc_rmrx;
     if (act_ptr != desc_action.size()) begin
       error($sformatf("%0d of %0d descriptor actions seen", act_ptr, desc_action.size()));
     end
-    if (got_overrun != exp_overrun || got_no_desc != exp_no_desc ||
+
+    // Every window of the rule has closed by now. Across a soft reset the
+    // counts of both streams are checked against the rule alone.
+    rule_active = 1'b0;
+    for (int kind = 0; kind < 2; kind++) begin
+      int size;
+      size = (kind == 0) ? rule_no_desc.size() : rule_overrun.size();
+      if (rule_passed[kind] != size) begin
+        error($sformatf(
+              "%s: %0d of %0d rule windows closed at the end",
+              (kind == 0) ? "NO_DESC" : "OVERRUN",
+              rule_passed[kind],
+              size
+              ));
+      end
+    end
+    if (rule_counted[0] + rule_counted[1] != 0) begin
+      $display("%s: latest count %0d cycles after the rule's discard for NO_DESC, %0d for OVERRUN",
+               name, rule_lag[0], rule_lag[1]);
+    end
+    if (rule_carried) begin
+      $display("%s: NO_DESC %0d counted, %0d to %0d by the rule; OVERRUN %0d counted, %0d to %0d",
+               name, rule_counted[0], rule_no_desc.size() - rule_optional[0], rule_no_desc.size(),
+               rule_counted[1], rule_overrun.size() - rule_optional[1], rule_overrun.size());
+    end
+    if ((!rule_carried && (got_overrun != exp_overrun || got_no_desc != exp_no_desc)) ||
         got_underrun != exp_underrun || got_short != exp_short || got_long != exp_long ||
         got_lost != exp_lost) begin
       error($sformatf(
@@ -1418,8 +1579,13 @@ module tb_pfc_rmrx;
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
     DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
     DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
-    DIR_BUFFER_LIMIT   // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_PINNED_PUSH    // a frame behind a held backlog and a lost descriptor, its own pushed late
   } directed_e;
+
+  // Edges of the push of D, relative to the beat of F's frame start
+  localparam int PUSH_FIRST = -6;
+  localparam int PUSH_LAST = 10;
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
   localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
@@ -1580,6 +1746,21 @@ module tb_pfc_rmrx;
           end
         end
       end
+      DIR_PINNED_PUSH: begin
+        // Frame A is held behind eight lost descriptors, so its last steps
+        // take slots after the beat of the frame start of F. Only the lost
+        // descriptor Y is queued ahead of D, the descriptor of F, which each
+        // group pushes at another edge around that beat.
+        for (int offset = PUSH_FIRST; offset <= PUSH_LAST; offset++) begin
+          for (int i = 0; i < 8; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          frames[$-7].pause = 4 * depth;
+          add_frame(3, 14, 1'b0, $urandom_range(1), FATE_NORMAL);
+          add_frame($urandom_range(3), 1 + $urandom_range(3), 1'b0, 0, FATE_LOST);
+          add_frame(3, 2, 1'b1, 0, FATE_NORMAL);
+        end
+      end
       DIR_LOST_RATE: begin
         for (int group = 0; group < 30; group++) begin
           int lost_rate;
@@ -1652,10 +1833,12 @@ module tb_pfc_rmrx;
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
       default: make_beats(start, 10, 2, 3, 0);
     endcase
+    if (kind == DIR_PINNED_PUSH) set_pushes();
     run_model(start);
     dump_stream();
     start_run();
     finish(name);
+    if (kind == DIR_PINNED_PUSH) check_pushes();
 
     // Each directed stream must reach the case it was written for.
     if (kind == DIR_CAPACITY && capacity_edges == 0) begin
@@ -1730,6 +1913,56 @@ module tb_pfc_rmrx;
     srst <= 1'b0;
     frames.delete();
     repeat (2) @(posedge clk);
+  endtask
+
+  // F follows the lost Y, which follows A.
+  function automatic bit pinned_frame(int index);
+    return index > 1 && frames[index].fate == FATE_NORMAL && frames[index-1].fate == FATE_LOST &&
+        frames[index-2].fate == FATE_NORMAL;
+  endfunction
+
+  // D is the last descriptor of each group of the pushed stream. It is
+  // pushed at its group's offset from the beat that holds the frame start of
+  // F, and every later descriptor no earlier, because pushes keep queue order.
+  task automatic set_pushes();
+    int offset;
+    offset = PUSH_FIRST;
+    foreach (frames[i]) begin
+      if (i > 0 && frames[i].push < frames[i-1].push) frames[i].push = frames[i-1].push;
+      if (pinned_frame(i)) begin
+        foreach (beats[b]) begin
+          if ((beats[b].user[1] && beats[b].user[7+:TAG_W] == frames[i].desc.tag) ||
+              (beats[b].user[2] && !beats[b].user[0] &&
+               beats[b].user[7+TAG_W+:TAG_W] == frames[i].desc.tag)) begin
+            frames[i].push = beats[b].cycle + offset;
+            break;
+          end
+        end
+        offset++;
+      end
+    end
+    if (offset != PUSH_LAST + 1) error($sformatf("%0d pushed groups built", offset - PUSH_FIRST));
+  endtask
+
+  // Both outcomes must come up across the push edges: F bound to D, and F
+  // dropped with D left for the next group to find lost.
+  task automatic check_pushes();
+    int bound;
+    int dropped;
+    bound   = 0;
+    dropped = 0;
+    foreach (frames[i]) begin
+      bit seen;
+      if (!pinned_frame(i)) continue;
+      seen = 1'b0;
+      foreach (expected[e]) begin
+        if (!expected[e].close && expected[e].ctx.tag == frames[i].desc.tag) seen = 1'b1;
+      end
+      if (seen) bound++;
+      else dropped++;
+    end
+    $display("%s: F bound in %0d groups, dropped in %0d", scenario, bound, dropped);
+    if (bound == 0 || dropped == 0) error("the pushed stream did not give both outcomes");
   endtask
 
   // The model must keep or drop the beats of each frame of the capacity
@@ -1852,17 +2085,10 @@ module tb_pfc_rmrx;
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
   // the first cycle after the reset.
-  //
-  // The specification gives no time for the NO_DESC count of a beat that a
-  // soft reset finds in flight. The unit counts the beats still owed in the
-  // first reset cycle R one a cycle from cycle R + OWED_DELAY on, so n owed
-  // beats must be counted by R + OWED_DELAY + n - 1, and every count up to
-  // then is the cut stream's. A late, missing or extra count fails.
   task automatic run_reset_scenario(string name, bit hard);
     int cut;
     int length;
     int first_start;
-    int early;
     string only;
     scenario = name;
     scenario_errors = 0;
@@ -1875,15 +2101,16 @@ module tb_pfc_rmrx;
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
 
-    // The reset is first seen in cycle cut + 1.
+    // The reset is first seen in cycle cut + 1. The counts of the cut stream
+    // are checked against the rule for that reset, and those of the new
+    // stream join them. A hard reset clears the counts in flight, so the cut
+    // stream is not checked then.
     if (!hard) begin
       run_model(first_start, cut + 1);
-      owed_count = exp_owed;
-      owed_reset = cut + 1;
-      got_owed   = 0;
-      owed_first = beats[0].cycle;
-      owed_last  = owed_reset + OWED_DELAY - 1 + owed_count;
-      if ($test$plusargs("DUMP")) $display("reset cycle %0d owed %0d", owed_reset, owed_count);
+      rule_start();
+      rule_carry = 1'b1;
+    end else begin
+      rule_active = 1'b0;
     end
     while (cycle < cut) @(posedge clk);
     if (hard) rst_n <= 1'b0;
@@ -1899,29 +2126,6 @@ module tb_pfc_rmrx;
     if (hard) rst_n <= 1'b1;
     else srst <= 1'b0;
     quiet = 1'b0;
-
-    // Counts in the bound that exceed the owed beats can only be early ones
-    // of the new stream.
-    if (!hard) begin
-      early = 0;
-      foreach (beats[b]) begin
-        if (beats[b].cycle <= owed_last && no_desc_half[b] >= 0) early++;
-      end
-      while (cycle <= owed_last) @(posedge clk);
-      @(posedge clk);
-      if (got_owed < owed_count || got_owed > owed_count + early) begin
-        error($sformatf(
-              "NO_DESC of the cut stream up to cycle %0d: expected %0d, got %0d",
-              owed_last,
-              owed_count,
-              got_owed
-              ));
-      end else begin
-        got_no_desc += got_owed - owed_count;
-      end
-      $display("%s: %0d NO_DESC beats counted for the cut stream", name, owed_count);
-      owed_first = -1;
-    end
     finish(name);
     settle_known(name);
     srst <= 1'b1;
@@ -2002,6 +2206,7 @@ module tb_pfc_rmrx;
                    variant);
     end
     run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
+    run_directed("pinned_push", DIR_PINNED_PUSH, 1'b1, PACE_LINE);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
