@@ -1493,7 +1493,8 @@ module tb_pfc_rmrx;
               ));
       end
     end
-    if (rule_counted[0] + rule_counted[1] != 0) begin
+    // With optional entries the counts do not pair with entries, so no lag is given.
+    if (rule_counted[0] + rule_counted[1] != 0 && rule_optional[0] + rule_optional[1] == 0) begin
       $display("%s: latest count %0d cycles after the rule's discard for NO_DESC, %0d for OVERRUN",
                name, rule_lag[0], rule_lag[1]);
     end
@@ -1539,8 +1540,30 @@ module tb_pfc_rmrx;
     DIR_CAPACITY,      // a backlog held at the buffer depth by lost descriptors
     DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
     DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
-    DIR_BUFFER_LIMIT   // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
+    DIR_COUNT_LAG      // beats with no descriptor held behind a late frame, then lost takes
   } directed_e;
+
+  // Frames with no descriptor put ahead of a listed frame start
+  int lag_next [$];  // tag of the frame start they go ahead of
+  int lag_tag  [$];
+  int lag_steps[$];  // rate-1/2 steps, one beat each
+
+  task automatic insert_lag_frames();
+    half_t rest[$];
+    rest = halves;
+    halves.delete();
+    foreach (rest[i]) begin
+      if (rest[i].sof) begin
+        foreach (lag_next[g]) begin
+          if (rest[i].tag == lag_next[g]) begin
+            push_frame_halves(lag_tag[g], 0, 0, lag_steps[g], FATE_NORMAL);
+          end
+        end
+      end
+      halves.push_back(rest[i]);
+    end
+  endtask
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
   localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
@@ -1575,7 +1598,40 @@ module tb_pfc_rmrx;
     set_patterns(v_last);
     if (kind == DIR_TWO_STEPS || kind == DIR_BOTH_SLOTS) set_two_step_patterns(variant);
     frames.delete();
+    lag_next.delete();
+    lag_tag.delete();
+    lag_steps.delete();
     case (kind)
+      DIR_COUNT_LAG: begin
+        // A one-step frame A waits depth - 1 slots behind lost descriptors,
+        // and a frame F with no descriptor follows it at line rate, so the
+        // rule holds depth - 1 beats of F up to A's slot and discards them
+        // together. F's tag lies past up to dec_desc_depth further lost
+        // descriptors, so the unit drops F only after as many takes, and
+        // the NO_DESC counts of the held beats leave one a cycle. This is
+        // the longest lag from the rule's discard to the count.
+        for (int group = 0; group < 12; group++) begin
+          int first;
+          int lost_after;
+          first = frames.size();
+          lost_after = (group % 3 == 0) ? 1 : (group % 3 == 1) ? 4 : int'(CFG.dec_desc_depth);
+          for (int i = 0; i < depth - 1; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          add_frame(0, 1, 1'b0, $urandom_range(1), FATE_NORMAL);
+          for (int i = 0; i < lost_after; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          lag_tag.push_back(int'(16'(tag_next)));
+          lag_steps.push_back(depth - 1 - (group % 2) * $urandom_range(depth - 2));
+          tag_next++;
+          add_frame($urandom_range(3), 1 + $urandom_range(5), $urandom_range(1), $urandom_range(1),
+                    FATE_NORMAL);
+          lag_next.push_back(int'(frames[$].desc.tag));
+          frames[first].pause = 4 * depth;
+          frames[$].pause = 6 * depth;
+        end
+      end
       DIR_STALE_LOST: begin
         // Three lost descriptors ahead of A (two steps, fresh) and B (continuous,
         // same chain). Three one-step frames with stale tags come between A and
@@ -1768,6 +1824,7 @@ module tb_pfc_rmrx;
       end
     endcase
     make_halves(0);
+    if (kind == DIR_COUNT_LAG) insert_lag_frames();
     case (pacing)
       PACE_LINE: make_paced_beats(start);
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
@@ -1810,6 +1867,23 @@ module tb_pfc_rmrx;
       end
     end
     if (kind == DIR_BUFFER_LIMIT) check_capacity_limit(depth);
+    if (kind == DIR_COUNT_LAG) begin
+      int together;
+      int most;
+      together = 0;
+      most = 0;
+      foreach (model_no_desc[i]) begin
+        together = (i > 0 && model_no_desc[i].discard == model_no_desc[i-1].discard) ?
+            together + 1 : 1;
+        if (together > most) most = together;
+      end
+      if (most < depth - 1) begin
+        error(
+            $sformatf(
+            "at most %0d beats with no descriptor discarded together, expected %0d", most, depth - 1
+            ));
+      end
+    end
     if (kind == DIR_STALE_LOST) begin
       int follow;
       follow = stale_follow();
@@ -2094,6 +2168,7 @@ module tb_pfc_rmrx;
                    variant);
     end
     run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
+    run_directed("count_lag", DIR_COUNT_LAG, 1'b1, PACE_PACKED);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
