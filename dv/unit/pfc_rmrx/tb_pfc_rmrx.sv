@@ -949,7 +949,9 @@ module tb_pfc_rmrx;
   // cycle in which no LLR ahead of its first dropped half is held, and no
   // earlier than the cycle in which it is taken. An LLR of an incomplete step
   // is held until the step completes. Half 1 of a beat whose half 0 is
-  // dropped lies behind the drop. A beat dropped for a full buffer is
+  // dropped lies behind the drop, except that a frame start in half 0 with
+  // no other frame start in the beat holds the beat itself as long as the
+  // model holds it for its comparisons. A beat dropped for a full buffer is
   // discarded in the cycle in which it is taken.
   //
   // With a soft reset first seen in cycle reset_cycle, only beats taken
@@ -966,7 +968,12 @@ module tb_pfc_rmrx;
       int slot;
       slot = held[i].last_slot_of_beat;
       if (close_valid && close_beat == i && close_slot > slot) slot = close_slot;
-      if (no_desc_half[i] == 0) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
+      if (no_desc_half[i] == 0) begin
+        bit own;
+        own = beats[i].user[1] && (beats[i].user[0] || !beats[i].user[2]);
+        add_rule(model_no_desc, held[i].cycle, (own && slot > ahead) ? slot : ahead, blocked,
+                 reset_cycle);
+      end
       if (held[i].pending > 0) blocked = 1'b1;
       if (slot > ahead) ahead = slot;
       if (no_desc_half[i] == 1) add_rule(model_no_desc, held[i].cycle, ahead, blocked, reset_cycle);
