@@ -2053,8 +2053,10 @@ module tb_pfc_rmrx;
   endtask
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
-  // the first cycle after the reset.
-  task automatic run_reset_scenario(string name, bit hard);
+  // the first cycle after the reset. With aim >= 0 a soft reset is first seen
+  // aim cycles after the rule's discard of a beat with no descriptor, so the
+  // resets sweep the count window.
+  task automatic run_reset_scenario(string name, bit hard, int aim = -1);
     int cut;
     int length;
     int first_start;
@@ -2069,6 +2071,10 @@ module tb_pfc_rmrx;
     prepare(first_start, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
+    if (aim >= 0 && model_no_desc.size() != 0) begin
+      cut = model_no_desc[$urandom_range(model_no_desc.size()-1)].discard + aim - 1;
+      if (cut < cycle + 2) cut = cycle + 2;
+    end
 
     // The reset is first seen in cycle cut + 1. The counts of the cut stream
     // are checked against the rule for that reset, and those of the new
@@ -2129,6 +2135,9 @@ module tb_pfc_rmrx;
     run_scenario("mixed", 200, 20, 16, 40, 20, 4, 8, 1, 0, 1'b1);
     run_reset_scenario("soft_reset", 1'b0);
     run_reset_scenario("hard_reset", 1'b1);
+    for (int aim = 0; aim <= COUNT_WINDOW + 2; aim += 2) begin
+      run_reset_scenario($sformatf("soft_reset_window_%0d", aim), 1'b0, aim);
+    end
 
     // One-step frames back to back, so a terminated frame often binds in the
     // cycle after the head moved and learns its tail length late.
