@@ -982,7 +982,9 @@ module tb_pfc_rmrx;
   // cycle in which no LLR ahead of its first dropped half is held, and no
   // earlier than the cycle in which it is taken. An LLR of an incomplete step
   // is held until the step completes. Half 1 of a beat whose half 0 is
-  // dropped lies behind the drop. A beat dropped for a full buffer is
+  // dropped lies behind the drop, except that a frame start in half 0 with
+  // no other frame start in the beat holds the beat itself as long as the
+  // model holds it for its comparisons. A beat dropped for a full buffer is
   // discarded in the cycle in which it is taken.
   //
   // With a soft reset first seen in cycle reset_cycle, only beats taken
@@ -1533,7 +1535,8 @@ module tb_pfc_rmrx;
               ));
       end
     end
-    if (rule_counted[0] + rule_counted[1] != 0) begin
+    // With optional entries the counts do not pair with entries, so no lag is given.
+    if (rule_counted[0] + rule_counted[1] != 0 && rule_optional[0] + rule_optional[1] == 0) begin
       $display("%s: latest count %0d cycles after the rule's discard for NO_DESC, %0d for OVERRUN",
                name, rule_lag[0], rule_lag[1]);
     end
@@ -1580,12 +1583,34 @@ module tb_pfc_rmrx;
     DIR_TWO_STEPS,     // two-step frames back to back, some right after lost descriptors
     DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
     DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
-    DIR_PINNED_PUSH    // a frame behind a held backlog and a lost descriptor, its own pushed late
+    DIR_PINNED_PUSH,   // a frame behind a held backlog and a lost descriptor, its own pushed late
+    DIR_COUNT_LAG      // beats with no descriptor held behind a late frame, then lost takes
   } directed_e;
 
   // Edges of the push of D, relative to the beat of F's frame start
   localparam int PUSH_FIRST = -6;
   localparam int PUSH_LAST = 10;
+
+  // Frames with no descriptor put ahead of a listed frame start
+  int lag_next [$];  // tag of the frame start they go ahead of
+  int lag_tag  [$];
+  int lag_steps[$];  // rate-1/2 steps, one beat each
+
+  task automatic insert_lag_frames();
+    half_t rest[$];
+    rest = halves;
+    halves.delete();
+    foreach (rest[i]) begin
+      if (rest[i].sof) begin
+        foreach (lag_next[g]) begin
+          if (rest[i].tag == lag_next[g]) begin
+            push_frame_halves(lag_tag[g], 0, 0, lag_steps[g], FATE_NORMAL);
+          end
+        end
+      end
+      halves.push_back(rest[i]);
+    end
+  endtask
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
   localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
@@ -1620,7 +1645,40 @@ module tb_pfc_rmrx;
     set_patterns(v_last);
     if (kind == DIR_TWO_STEPS || kind == DIR_BOTH_SLOTS) set_two_step_patterns(variant);
     frames.delete();
+    lag_next.delete();
+    lag_tag.delete();
+    lag_steps.delete();
     case (kind)
+      DIR_COUNT_LAG: begin
+        // A one-step frame A waits depth - 1 slots behind lost descriptors,
+        // and a frame F with no descriptor follows it at line rate, so the
+        // rule holds depth - 1 beats of F up to A's slot and discards them
+        // together. F's tag lies past up to dec_desc_depth further lost
+        // descriptors, so the unit drops F only after as many takes, and
+        // the NO_DESC counts of the held beats leave one a cycle. This is
+        // the longest lag from the rule's discard to the count.
+        for (int group = 0; group < 12; group++) begin
+          int first;
+          int lost_after;
+          first = frames.size();
+          lost_after = (group % 3 == 0) ? 1 : (group % 3 == 1) ? 4 : int'(CFG.dec_desc_depth);
+          for (int i = 0; i < depth - 1; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          add_frame(0, 1, 1'b0, $urandom_range(1), FATE_NORMAL);
+          for (int i = 0; i < lost_after; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          lag_tag.push_back(int'(16'(tag_next)));
+          lag_steps.push_back(depth - 1 - (group % 2) * $urandom_range(depth - 2));
+          tag_next++;
+          add_frame($urandom_range(3), 1 + $urandom_range(5), $urandom_range(1), $urandom_range(1),
+                    FATE_NORMAL);
+          lag_next.push_back(int'(frames[$].desc.tag));
+          frames[first].pause = 4 * depth;
+          frames[$].pause = 6 * depth;
+        end
+      end
       DIR_STALE_LOST: begin
         // Three lost descriptors ahead of A (two steps, fresh) and B (continuous,
         // same chain). Three one-step frames with stale tags come between A and
@@ -1828,6 +1886,7 @@ module tb_pfc_rmrx;
       end
     endcase
     make_halves(0);
+    if (kind == DIR_COUNT_LAG) insert_lag_frames();
     case (pacing)
       PACE_LINE: make_paced_beats(start);
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
@@ -1872,6 +1931,23 @@ module tb_pfc_rmrx;
       end
     end
     if (kind == DIR_BUFFER_LIMIT) check_capacity_limit(depth);
+    if (kind == DIR_COUNT_LAG) begin
+      int together;
+      int most;
+      together = 0;
+      most = 0;
+      foreach (model_no_desc[i]) begin
+        together = (i > 0 && model_no_desc[i].discard == model_no_desc[i-1].discard) ?
+            together + 1 : 1;
+        if (together > most) most = together;
+      end
+      if (most < depth - 1) begin
+        error(
+            $sformatf(
+            "at most %0d beats with no descriptor discarded together, expected %0d", most, depth - 1
+            ));
+      end
+    end
     if (kind == DIR_STALE_LOST) begin
       int follow;
       follow = stale_follow();
@@ -2084,8 +2160,10 @@ module tb_pfc_rmrx;
   endtask
 
   // A reset in mid-traffic, then a fresh stream whose first beat comes in
-  // the first cycle after the reset.
-  task automatic run_reset_scenario(string name, bit hard);
+  // the first cycle after the reset. With aim >= 0 a soft reset is first seen
+  // aim cycles after the rule's discard of a beat with no descriptor, so the
+  // resets sweep the count window.
+  task automatic run_reset_scenario(string name, bit hard, int aim = -1);
     int cut;
     int length;
     int first_start;
@@ -2100,6 +2178,10 @@ module tb_pfc_rmrx;
     prepare(first_start, 60, 20, 16, 40, 20, 4, 8, 0, 0, 1'b1);
     cut = cycle + 40 + $urandom_range(120);
     length = 2 + $urandom_range(4);
+    if (aim >= 0 && model_no_desc.size() != 0) begin
+      cut = model_no_desc[$urandom_range(model_no_desc.size()-1)].discard + aim - 1;
+      if (cut < cycle + 2) cut = cycle + 2;
+    end
 
     // The reset is first seen in cycle cut + 1. The counts of the cut stream
     // are checked against the rule for that reset, and those of the new
@@ -2160,6 +2242,9 @@ module tb_pfc_rmrx;
     run_scenario("mixed", 200, 20, 16, 40, 20, 4, 8, 1, 0, 1'b1);
     run_reset_scenario("soft_reset", 1'b0);
     run_reset_scenario("hard_reset", 1'b1);
+    for (int aim = 0; aim <= COUNT_WINDOW + 2; aim += 2) begin
+      run_reset_scenario($sformatf("soft_reset_window_%0d", aim), 1'b0, aim);
+    end
 
     // One-step frames back to back, so a terminated frame often binds in the
     // cycle after the head moved and learns its tail length late.
@@ -2207,6 +2292,7 @@ module tb_pfc_rmrx;
     end
     run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
     run_directed("pinned_push", DIR_PINNED_PUSH, 1'b1, PACE_LINE);
+    run_directed("count_lag", DIR_COUNT_LAG, 1'b1, PACE_PACKED);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
