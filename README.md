@@ -188,31 +188,22 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input is 32,974 cells alone at the layout configuration
-  against an aim of 10,000, after three attempts (30,780 cells before the
-  rebuild, 22,138 after it, then more for the NO_DESC walk at a soft reset
-  and for the frame starts and tags of the buffer RAM words, which the
-  stale-frame skip keeps in flops). Tags and their compares still ride in
-  the window, and the window and buffer state of `pfc_rmrx_buf` take most
-  of the cells. The unit meets 333 MHz at the layout configuration
-  (+64.4 ps) and misses it by 5.9 ps at 32 lanes, where it met it at
-  0369167 (+259.8 ps) and at 123fcac (+51.5 ps). The failing path starts
-  at the `dec_head_valid` input, which the unit's own synthesis charges
-  with the SDC's 600 ps input delay, while in the full build that signal
-  comes from a register of `pfc_sched`. The slack of these paths moves by
-  up to about 200 ps between small changes of the RTL.
-- Stale frames in the buffer RAM are skipped and a bind in the cycle
-  after a take passes the stale frames behind it, but a lost-descriptor
-  take that only the frame start behind a run of stale frames reveals is
-  made when that frame start reaches the window. On some seeds the next
-  frame then binds one slot late, which UNDERRUN counts and the wait field
-  carries (tb_pfc_rmrx `stale_bursts_packed` on seeds 9, 18, 31, 35, 37
-  and 41 and `stale_bursts_jitter` on seeds 10 and 59, top `small_dec_half_frames`,
-  `lanes1_dec_half_frames` and `regress_281`, listed as known issues). The
-  specification drops such frames without a slot. The decoded data stay
-  correct. The frame-start queue of the plan, which would let a drop run
-  jump to the first frame start that can still meet a descriptor, is not
-  built.
+- The LLR input is 29,905 cells alone at the layout configuration
+  against an aim of 10,000 (`syn/synth.sh pfc_syn_rmrx` on the final RTL),
+  after three attempts and the removal of the soft-reset walk (30,780 cells
+  before the rebuild, 22,138 after it, 32,974 with the walk and the
+  stale-frame skip). Tags and their compares still ride in the window, and
+  the window and buffer state of `pfc_rmrx_buf` take most of the cells. We
+  do no more work on this aim.
+- In tb_pfc_rmrx, the buffer occupancy next to a frame with no complete
+  step or a lost take, with stale frame starts right behind it, differs by
+  one slot between the unit and the bench's model of "Step slots", so one
+  side drops a beat as OVERRUN that the other keeps and the frame is then
+  cut and flagged short and overrun (`stale_bursts_packed` on seeds 55, 94,
+  95 and 108 and `stale_bursts_jitter` on seed 99 of seeds 1 to 160, listed
+  as known issues). The beat is counted and the frame flagged, but where
+  the unit drops it the specification keeps it. No top-level test or
+  regression seed reaches this case.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
@@ -220,62 +211,15 @@ These are open today. Each stays listed until it is fixed.
   the loopback quantizer.
 - Below 8 cores the CI targets run one after another and take longer than
   the 19 to 22 minutes measured on 8 cores.
-- Place and route is incomplete. `make pnr` runs the ten blocks of the
-  layout build one at a time, each at most 45,908 cells after synthesis.
-  Nine of them are routed clean at both corners. `pfc_dec_core` failed
-  three times, so we list it as a miss: detailed placement left 8 resizer
-  buffers without a site in pockets between macro halos, then with a wider
-  placement window the clock tree's own legalization left 5 clock buffers
-  without a site, and in the third run (e077faa) the legalization after
-  global route left 2 long-wire buffers without a site. The wider window
-  had not reached CTS or global route, because the flow clears
-  `DETAIL_PLACEMENT_ARGS` after placement. `syn/pnr/repair.tcl` now gives
-  both legalizations the window through a copy of its own, and no run of
-  the whole core has used it. `pfc_rmrx` was routed at 19869a3, before
-  the stale-frame skip and the later NO_DESC walk changes, which add about
-  6,000 cells after synthesis, and the final LLR input has not been placed.
-  A path that runs through two blocks is timed only in the whole layout
-  build after synthesis.
-- At a decoder soft reset, NO_DESC counts a beat still in flight that was
-  dropped for want of a descriptor when every step ahead of it has a slot
-  before the reset, as the model does. The walk that finds these beats
-  stops at the first frame start among the beats in the buffer RAM, so it
-  misses a second frame with no descriptor whose frame start waits there
-  behind the first one (`small_dec_nodesc_second` and
-  `lanes1_dec_nodesc_second`, listed as known issues, one or two beats
-  short). It also does not count beats that the stale-frame skip passed
-  while the half that carries them is still in the window. It misses a
-  frame start whose comparisons mark descriptors lost before they find
-  none, when the reset starts up to two cycles after the earliest slot of
-  the last of those comparisons. The specification gives those slots a
-  lower bound only, so it does not decide this case, and
-  `small_dec_nodesc_lost` keeps its resets clear of it. A frame that binds
-  in the walk and ends at the next frame start with no cut or eof before
-  its first step takes no slot there, and no scenario covers it.
-- The random regression found two cases where the specification does not
-  decide between the model and the RTL, and the generator no longer draws
-  them. A descriptor pushed one slot before a frame start can be taken as
-  lost at that frame start (RTL) or at the next one (model), because "is
-  open for the comparisons of slot e + 4" and "compares in the slot before
-  the one in which it acts" disagree by one slot (the generator of 19869a3
-  on seeds 309, 337, 411, 418, 488 and 533). An encoder soft reset written
-  in the cycle after the last coded beat of a frame aborts its record in
-  the RTL and keeps it in the model, and the specification states this
-  case for the decoder only (seed 540 of the same generator).
-- The gate-level scenario bench does not parse the `WB` host command
-  (back-to-back register writes), so `make gate-scenario` cannot run
-  `small_dec_nodesc_twice` or its lanes-1 version.
-- At a decoder soft reset, the younger of the two beats in the arrival
-  stages is decided for OVERRUN as if the next cycle consumed the next step
-  of the bound frame. When no frame is bound then, the beat counts as
-  dropped whenever the buffer was full, although a frame that binds in that
-  cycle can free the oldest beat in the model. The scenarios reach only the
-  bound case.
-- The slot of each lost-descriptor comparison has only a lower bound in
-  "Step slots". With the rule that a pushed descriptor takes part from
-  slot e + 4, a push close to a frame start can be lost at that frame start
-  or at the next one. The model accepts either, so the tests do not pin
-  this down.
+- Place and route is not complete on the final RTL. `make pnr` runs the
+  layout build block by block. The decoder core failed three times as one
+  block (the last time at e077faa, 36,304 cells, in the legalization after
+  global route), so it is split into the head stages with `pfc_dctl`
+  (`pfc_dec_head`) and one processor with its banks (`pfc_dproc`), which
+  both route clean. `pfc_rmrx` was routed at 19869a3, before the stale-frame
+  skip and the release changes of the LLR input, and the final LLR input
+  has not been placed. Blocks other than these were routed at earlier
+  commits and their RTL has changed only where the figures table says.
 - AWREADY, WREADY and ARREADY pass one gate (AND with `rst_n`) after their
   flops, so that they are low in reset and high in the first cycle after
   it, which a flop alone cannot give with an asynchronous reset. Every
