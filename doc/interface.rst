@@ -680,8 +680,9 @@ that descriptor in the next slot, and F's next comparison runs in that slot
 against the next descriptor. The comparison that finds a match or no
 descriptor is F's last. A take in slot s reaches the descriptor queue in
 cycle s + 3, and a lost record completes in cycle s + 4. A decoder soft
-reset whose first cycle is s + 3 or earlier cancels the take, so DEC_LOST
-does not count it and the descriptor is aborted with the others. This adds four rules to the slot
+reset whose first cycle is s + 3 or earlier cancels the take, and the
+descriptor is aborted with the others. DEC_LOST does not count a cancelled
+take. This adds four rules to the slot
 rule:
 
 - A frame is bound in the slot of its first step, which comes after its
