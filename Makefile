@@ -253,20 +253,27 @@ synth-layout:
 # The layout build is placed and routed block by block, each block as its own
 # top at the layout configuration, one run at a time. BLOCK picks one block and
 # PNR_STEP=synth stops after synthesis. pnr-report prints the routed results.
-# The flow runs OpenROAD with JOBS threads.
-PNR_BLOCKS := pfc_dec_core pfc_bist pfc_rmrx pfc_tbl pfc_sched pfc_enc pfc_rmtx pfc_dout pfc_time pfc_regs
+# The flow runs OpenROAD with JOBS threads. A run of every block ends with the
+# link check of pnr-link.
+PNR_BLOCKS := pfc_dproc pfc_dec_head pfc_bist pfc_rmrx pfc_tbl pfc_sched pfc_enc pfc_rmtx pfc_dout pfc_time pfc_regs
 BLOCK ?=
 PNR_STEP ?= finish
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-link
 pnr:
 	@failed=""; for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
 	  PNR_WORK=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) syn/pnr/run.sh $$block $(PNR_STEP) || failed="$$failed $$block"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr $(if $(filter synth,$(PNR_STEP)),--synth) $(or $(BLOCK),$(PNR_BLOCKS))
+	$(if $(BLOCK)$(filter synth,$(PNR_STEP)),,@$(PYTHON) syn/pnr/link.py --work $(BUILD)/pnr)
 
 pnr-report:
 	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr $(or $(BLOCK),$(PNR_BLOCKS))
+
+# The processor links between the routed pfc_dec_head and pfc_dproc blocks,
+# timed with both blocks' parasitics and clock trees in OpenSTA
+pnr-link:
+	@$(PYTHON) syn/pnr/link.py --work $(BUILD)/pnr
 
 # Reset from unknown state of the make synth-layout netlist, in Icarus
 .PHONY: gate-reset gate-scenario

@@ -918,8 +918,10 @@ exactly as in ``make synth-layout``.
 ===================  =====================  ================================
 Block                Top                    Contents
 ===================  =====================  ================================
-``pfc_dec_core``     ``pfc_pnr_dec_core``   head stages, ``pfc_dctl`` and
-                                            both processors
+``pfc_dproc``        ``pfc_pnr_dproc``      one decoder processor with its
+                                            RAM macros
+``pfc_dec_head``     ``pfc_pnr_dec_head``   ``pfc_dctl`` and the head stages
+                                            (``pfc_dec_head``)
 ``pfc_bist``         ``pfc_pnr_bist``       noise generator, PRBS, CRC-32,
                                             loopback
 ``pfc_rmrx``         ``pfc_pnr_rmrx``       LLR input
@@ -931,6 +933,14 @@ Block                Top                    Contents
 ``pfc_time``         ``pfc_pnr_time``       marker and tag time line
 ``pfc_regs``         ``pfc_pnr_regs``       AXI4-Lite registers
 ===================  =====================  ================================
+
+The decoder core is split into two blocks, because the whole core failed
+in placement and CTS legalization (see Layout results). ``pfc_dec_head``
+holds the controller, the LLR stages and the link register into
+processor 0, and ``pfc_dec_core`` is left with the head and the chain of
+processors. Only processor 0 is placed. Processor 1 differs from it in the
+constant of its activity compare alone (``INDEX``), so the routed
+``pfc_dproc`` stands for both.
 
 The only logic of ``pfc_top`` outside its units, the OR of the five event
 vectors into ``pfc_regs``, is in no block.
@@ -957,12 +967,46 @@ delay of the flops that drive them. In a block that is mostly macros this
 exceeds the resizer's default limit of 20% added buffers, so
 ``syn/pnr/repair.tcl`` lifts the limit for the two timing repairs.
 
+Processor links
+~~~~~~~~~~~~~~~
+
+The links from the head into processor 0 and from processor 0 into
+processor 1 cross block edges. Both are registered on the sending side,
+but in the receiving processor the DM-store read address and read enable
+run from ``in_link`` to a fakeregfile pin, and the per-block runs see
+neither the wire between the blocks nor the difference between the clock
+insertion of the macro-heavy processor and that of the small head. The
+link is therefore timed once more, across both routed blocks together.
+
+``make pnr-link`` runs ``syn/pnr/link.py``, which builds a top netlist of
+the head and two copies of the processor from the routed netlists
+(``6_final.v``), and times it in OpenSTA at WC and BC with the extracted
+parasitics of both blocks (``6_final.spef``) and a propagated clock:
+
+- The three blocks abut in a row, and the clock reaches their ``clk``
+  pins at the same time. Each block's clock tree from its ``clk`` pin is
+  the routed one.
+- OpenSTA does not join the parasitics of a net that crosses a block
+  edge, so the script joins them. Each link net is the sending block's
+  port net, a wire, and the receiving block's port net, written as one net
+  of the top. Setup is timed with a wire of the width of both blocks plus
+  the height of the taller one, the longest that two abutting blocks can
+  need, with the platform's signal RC (``set_wire_rc -signal``) and no
+  repeater. Hold is timed with no wire.
+- Only paths through the processors' ``in_link`` pins are reported. The
+  other block ports are left without constraints.
+
+The check fails on negative slack, a missing path, or a parasitics
+warning other than a block port that the link nets replace or that no
+link path uses. ``make pnr`` without ``BLOCK`` ends with this check. Its
+files are in ``build/pnr/link``.
+
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 ``make pnr BLOCK=pfc_time`` runs one block through the whole flow, from a
 clean work folder under ``build/pnr``. ``make pnr`` runs every block, one
-at a time, starting with ``pfc_dec_core``. ``PNR_STEP=synth`` stops after
+at a time, starting with ``pfc_dproc``. ``PNR_STEP=synth`` stops after
 synthesis and prints the cell count. A block above 55,000 standard cells
 stops there and fails. ``JOBS`` sets the number of OpenROAD threads
 (``NUM_CORES`` of the flow).

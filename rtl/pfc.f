@@ -21,6 +21,7 @@ rtl/pfc_cnu.sv
 rtl/pfc_vnu.sv
 rtl/pfc_dproc.sv
 rtl/pfc_dctl.sv
+rtl/pfc_dec_head.sv
 rtl/pfc_dec_core.sv
 rtl/pfc_time.sv
 rtl/pfc_synd.sv

@@ -48,6 +48,7 @@ UNIT_OF = {
     "pfc_cnu": "pfc_dproc", "pfc_vnu": "pfc_dproc",
     "pfc_len_mod": "pfc_sched", "pfc_desc_q": "pfc_sched", "pfc_cmpl_q": "pfc_sched", "pfc_step_ctx": "pfc_sched",
     "pfc_synd": "pfc_dout",
+    "pfc_dec_head": "pfc_dec_core",
     "pfc_prbs_step": "pfc_bist", "pfc_prbs_gen": "pfc_bist", "pfc_prbs_chk": "pfc_bist", "pfc_crc32": "pfc_bist",
     "pfc_ram_sp": "pfc_ram", "pfc_ram_1r1w": "pfc_ram",
 }

@@ -10,4 +10,5 @@ rtl/pfc_pre_store.sv
 rtl/pfc_post_store.sv
 rtl/pfc_dctl.sv
 rtl/pfc_dproc.sv
+rtl/pfc_dec_head.sv
 rtl/pfc_dec_core.sv
