@@ -80,26 +80,29 @@ def read_spef(path, wanted):
         if not line:
             continue
         fields = line.split()
-        if fields[0] == "*C_UNIT":
+        keyword = fields[0][1:] if fields[0][:1] == "*" and fields[0][1:2].isalpha() else None
+        if keyword == "I":
+            if net is not None:
+                net["conn"].append((resolve(fields[1], name_map, net["name"]), fields[2]))
+        elif keyword == "P":
+            continue
+        elif keyword == "C_UNIT":
             c_scale = float(fields[1]) * C_SCALE[fields[2].upper()]
-        elif fields[0] == "*R_UNIT":
+        elif keyword == "R_UNIT":
             r_scale = float(fields[1]) * R_SCALE[fields[2].upper()]
-        elif fields[0] == "*NAME_MAP":
-            section = "map"
-        elif section == "map" and fields[0].startswith("*") and len(fields) == 2 and fields[0][1:].isdigit():
-            name_map[fields[0]] = fields[1]
-        elif fields[0] == "*D_NET":
+        elif keyword == "D_NET":
             name = unescape(name_map.get(fields[1], fields[1]))
             net = {"name": name, "conn": [], "cap": [], "res": []} if name in wanted else None
             if net is not None:
                 nets[name] = net
-            section = "net"
-        elif net is None or fields[0] == "*END":
-            net = None if fields[0] == "*END" else net
-        elif fields[0] in ("*CONN", "*CAP", "*RES"):
-            section = fields[0][1:].lower()
-        elif section == "conn" and fields[0] == "*I":
-            net["conn"].append((resolve(fields[1], name_map, net["name"]), fields[2]))
+        elif keyword == "END":
+            net = None
+        elif keyword is not None:
+            section = keyword.lower()
+        elif section == "name_map":
+            name_map[fields[0]] = fields[1]
+        elif net is None:
+            continue
         elif section == "cap":
             # A coupling capacitance counts as ground capacitance on this net's node.
             net["cap"].append((resolve(fields[1], name_map, net["name"]), float(fields[-1]) * c_scale))
