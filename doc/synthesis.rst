@@ -934,8 +934,9 @@ Block                Top                    Contents
 ``pfc_regs``         ``pfc_pnr_regs``       AXI4-Lite registers
 ===================  =====================  ================================
 
-The decoder core is split into two blocks, because the whole core failed
-in placement and CTS legalization (see Layout results). ``pfc_dec_head``
+The decoder core is split into two blocks, as the plan allows past 40,000
+cells, because the whole core failed three times in the flow (see Layout
+results). ``pfc_dec_head``
 holds the controller, the LLR stages and the link register into
 processor 0, and ``pfc_dec_core`` is left with the head and the chain of
 processors. Only processor 0 is placed. Processor 1 differs from it in the
