@@ -4,10 +4,13 @@ Decoder core
 The decoder core (``pfc_dec_core``) takes one depunctured step per cycle
 from ``pfc_rmrx`` and returns its hard decisions exactly
 ``CORE_LATENCY = L_HEAD + num_proc x (m_max + P_PROC)`` cycles later. It
-never stalls. The core holds a head, the shared controller ``pfc_dctl`` and
-a chain of ``num_proc`` processors ``pfc_dproc``. Each processor runs one
-flooding iteration of offset min-sum on every step, with the messages and
-rules of the specification's "Messages and schedule" section.
+never stalls. The core holds a head (``pfc_dec_head``, with the shared
+controller ``pfc_dctl``) and a chain of ``num_proc`` processors
+``pfc_dproc``. The head is a unit of its own so that it can be placed and
+routed apart from the processors (see Synthesis and timing, section
+Layout). Each processor runs one flooding iteration of offset min-sum on
+every step, with the messages and rules of the specification's "Messages
+and schedule" section.
 
 The controller reads the table row of each entering step and builds its
 control word once. The word then travels with its step through every
