@@ -70,7 +70,7 @@ These targets run outside CI:
 | `formal-deep` | bounded bank check of two processors, depth 40 |
 | `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (about 20 minutes on a loaded machine); a proof that fails or does not decide fails the target |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
-| `pnr`, `pnr-report` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), and the routed figures of every block |
+| `pnr`, `pnr-report`, `pnr-link` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), the routed figures of every block, and the processor links timed across the routed `pfc_dec_head` and `pfc_dproc` (a run of every block ends with it) |
 | `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads and both soft resets |
 | `gate-scenario` | the same netlist running one layout-build scenario (`GATE_SCENARIO`, default `small_dec_active`), checked by the reference model |
 | `python3 dv/model/tail_study.py` | error rate against Eb/N0 for tail extensions of 0, M/2 and M (about 40 minutes) |
@@ -90,7 +90,11 @@ The full-size design is synthesized and timed (`make synth`). Place and
 route runs on the layout build (4 lanes, 2 processors, m_max 32, t_max 16)
 from the same configuration and constraints, unit by unit, each unit as its
 own top (`make pnr`), because the whole layout build is about three times
-what one routed run takes. `doc/synthesis.rst` has the setup and every run.
+what one routed run takes. The decoder core goes through as two blocks, its
+head (`pfc_dec_head`, with `pfc_dctl`) and one processor (`pfc_dproc`, which
+stands for both), and the processor links between them are timed across the
+two routed blocks together (`make pnr-link`). `doc/synthesis.rst` has the
+setup and every run.
 
 ## Features
 
