@@ -73,7 +73,7 @@ def main():
               f"{checker.coded_beats} coded and {checker.dec_beats} decoded beats in the trace")
         return 1
     print(f"PASS {checker.name}: {checker.coded_beats} coded beats, {checker.latency_checked} encoder latencies, "
-          f"{checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies, "
+          f"{driven} LLR beats, {checker.dec_beats} decoded beats, {checker.latency_checked_dec} decoder latencies, "
           f"{checker.port_delays_checked} port delays, {checker.syndrome_checked} coded rate-1/2 chains "
           "with zero syndrome")
     return 0

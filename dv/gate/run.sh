@@ -7,7 +7,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 top=pfc_top_layout
 work=${SYN_WORK:-$root/build/syn}
 netlist=$work/results/asap7/$top/base/1_2_yosys.v
-limit=${GATE_TIMEOUT:-3600}
+# A NO_DESC scenario of about 40,000 cycles takes more than an hour at the
+# 10 cycles per second of a loaded machine.
+limit=${GATE_TIMEOUT:-10800}
 if [[ -n $scenario ]]; then
   check=gate-scenario
   tb=tb_pfc_gate_scenario
