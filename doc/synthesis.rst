@@ -1118,12 +1118,34 @@ with the ASAP7 RVT cell models and the macro models of ``dv/macros``:
   ``dv/model/check_trace.py`` without the encoder probe. Synthesis removes
   the tail, term and fresh flags of the encoder output, which nothing
   downstream reads, so the netlist has no probe. The coded stream is
-  still checked bit for bit at its port. The check also fails a trace
-  that lacks coded or decoded beats or any information beat.
+  still checked bit for bit at its port.
+
+The scenario testbench reads every command of the scenario files that the
+top-level testbench reads, back-to-back register writes (``WB``)
+included, and drives the LLR beats of the scenario's ``llr.txt`` when it
+has one. The check fails a trace that lacks any information or LLR beat of
+the scenario. A looped-back scenario must also show coded and decoded
+beats, while one that drives its LLR beats from its file may decode
+nothing, as the NO_DESC scenarios do. The simulation has a wall-time
+limit of three hours (``GATE_TIMEOUT`` in seconds).
 
 The testbench drives the netlist 0.5 ns after its own edge and clocks it
 0.1 ns late, so that the cycle numbers of the trace are those of the RTL
 testbench. Planned sink stalls (``sink.txt``) are not supported.
+
+On the netlist of 104b797 (the RTL of 41bde95, 145,337 cells and 146
+macros), ``make gate-reset`` passes with the same figures as below (256 s
+on a loaded machine), ``make gate-scenario`` passes ``small_dec_active``
+(2,670 cycles in 266 s, 266 coded and 218 decoded beats with their
+latencies), and ``small_dec_nodesc_twice`` runs to its end (39,231 cycles
+in 70 min, about 9 cycles per second). The model checks its 1,005 LLR
+beats, the 45 bursts of three back-to-back writes that set the decoder
+soft reset, release it and set it again, and the NO_DESC count read after
+each. The scenario expects no decoded beat. That last run
+was checked by running the simulation and ``dv/gate/check_gate_trace.py``
+by hand, because ``dv/gate/run.sh`` was edited while it ran and stopped
+after the simulation. A second run through ``make gate-scenario
+GATE_SCENARIO=small_dec_nodesc_twice`` was started.
 
 On the netlist of the final RTL (0369167), both checks pass, as they did
 on e2455ac. ``make gate-reset`` finds every control output known in all
