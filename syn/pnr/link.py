@@ -104,8 +104,11 @@ def read_spef(path, wanted):
         elif net is None:
             continue
         elif section == "cap":
-            # A coupling capacitance counts as ground capacitance on this net's node.
-            net["cap"].append((resolve(fields[1], name_map, net["name"]), float(fields[-1]) * c_scale))
+            # A coupling capacitance counts as ground capacitance on this net's node, which either node of
+            # the entry can be.
+            own = [node for node in (own_node(token, name_map, net) for token in fields[1:-1]) if node]
+            if own:
+                net["cap"].append((own[0], float(fields[-1]) * c_scale))
         elif section == "res":
             net["res"].append((resolve(fields[1], name_map, net["name"]), resolve(fields[2], name_map, net["name"]),
                                float(fields[3]) * r_scale))
@@ -113,6 +116,16 @@ def read_spef(path, wanted):
     if missing:
         raise Missing(f"{len(missing)} port nets without parasitics in {path}, first {missing[0]}")
     return nets
+
+
+def own_node(token, name_map, net):
+    """The resolved node of a token if it lies on `net`: its port, one of its nodes or one of its pins."""
+    node = resolve(token, name_map, net["name"])
+    if node[0] == "port":
+        return node if unescape(name_map.get(token, token)) == net["name"] else None
+    if node[0] == "node":
+        return node
+    return node if any(pin == node for pin, _ in net["conn"]) else None
 
 
 def resolve(token, name_map, net_name):
@@ -202,22 +215,20 @@ link_design {top}
 read_spef -path u_head {head_spef}
 read_spef -path u_proc0 {proc_spef}
 read_spef -path u_proc1 {proc_spef}
-read_spef -max {max_spef}
-read_spef -min {min_spef}
+read_spef {link_spef}
 create_clock -name clk -period {period} [get_ports clk]
 set_propagated_clock [all_clocks]
 report_parasitic_annotation
 foreach {{link through}} {{link0 u_proc0/in_link* link1 u_proc1/in_link*}} {{
-  foreach {{corner check delay}} {{WC setup max WC hold min BC setup max BC hold min}} {{
-    set path [lindex [find_timing_paths -through [get_pins $through] -path_delay $delay -corner $corner] 0]
+  foreach corner {{WC BC}} {{
+    set path [lindex [find_timing_paths -through [get_pins $through] -path_delay {delay} -corner $corner] 0]
     if {{$path eq ""}} {{
-      puts "LINK $link $corner $check no path"
+      puts "LINK $link $corner {check} no path"
     }} else {{
-      puts "LINK $link $corner $check slack [format %.1f [get_property $path slack]]"
+      puts "LINK $link $corner {check} slack [format %.1f [get_property $path slack]]"
     }}
   }}
-  report_checks -through [get_pins $through] -path_delay max -corner WC -format full_clock_expanded -fields {{cap slew fanout}} -digits 1
-  report_checks -through [get_pins $through] -path_delay min -corner BC -format full_clock_expanded -fields {{cap slew fanout}} -digits 1
+  report_checks -through [get_pins $through] -path_delay {delay} -corner {corner} -format full_clock_expanded -fields {{cap slew fanout}} -digits 1
 }}
 """
 
@@ -303,14 +314,20 @@ def main():
 
     # TIMING
     libs = {corner: " ".join(flow_variable(work, f"{corner}_LIB_FILES")) for corner in ("WC", "BC")}
-    script = out / "link.tcl"
-    script.write_text(STA.format(wc=libs["WC"], bc=libs["BC"], head_v=files[HEAD]["v"], proc_v=files[PROC]["v"],
-                                 top_v=top_v, top=TOP, head_spef=files[HEAD]["spef"], proc_spef=files[PROC]["spef"],
-                                 max_spef=out / "link_max.spef", min_spef=out / "link_min.spef", period=period))
-    log = out / "link.log"
-    with log.open("w") as handle:
-        status = subprocess.run(["sta", "-no_splash", "-exit", str(script)], stdout=handle, stderr=subprocess.STDOUT)
-    text = log.read_text()
+    # A read_spef with -min or -max drops the block parasitics read before it, so setup and hold are two runs.
+    text = ""
+    status = 0
+    for check, delay, corner, wire in (("setup", "max", "WC", "max"), ("hold", "min", "BC", "min")):
+        script = out / f"link_{check}.tcl"
+        script.write_text(STA.format(wc=libs["WC"], bc=libs["BC"], head_v=files[HEAD]["v"], proc_v=files[PROC]["v"],
+                                     top_v=top_v, top=TOP, head_spef=files[HEAD]["spef"],
+                                     proc_spef=files[PROC]["spef"], link_spef=out / f"link_{wire}.spef",
+                                     period=period, check=check, delay=delay, corner=corner))
+        log = out / f"link_{check}.log"
+        with log.open("w") as handle:
+            run = subprocess.run(["sta", "-no_splash", "-exit", str(script)], stdout=handle, stderr=subprocess.STDOUT)
+        status = status or run.returncode
+        text += log.read_text()
     slacks = re.findall(r"^LINK (\S+) (\S+) (\S+) (?:slack (\S+)|no path)$", text, re.M)
     # A block port net that the reader cannot find is either replaced by the link parasitics or off every link
     # path. Any other parasitics warning, and every error, fails the check.
@@ -335,13 +352,13 @@ def main():
                 failed.append(f"{net}: {check} slack {value} ps at {corner}")
         if len(row) != 4:
             failed.append(f"{net}: {4 - len(row)} corner checks missing")
-    if status.returncode:
-        failed.append(f"sta exited with {status.returncode}")
+    if status:
+        failed.append(f"sta exited with {status}")
     for line in warnings:
         failed.append(f"sta: {line}")
     for line in failed:
         print(f"FAIL {line}")
-    print(f"link: {log}")
+    print(f"link: {out}/link_setup.log and link_hold.log")
     return 1 if failed else 0
 
 
