@@ -1007,10 +1007,12 @@ parasitics of both blocks (``6_final.spef``) and a propagated clock:
 - Only paths through the processors' ``in_link`` pins are reported. The
   other block ports are left without constraints.
 
-The check fails on negative slack, a missing path, or a parasitics
-warning other than a block port that the link nets replace or that no
-link path uses. ``make pnr`` without ``BLOCK`` ends with this check. Its
-files are in ``build/pnr/link``.
+Setup and hold are timed in two runs of OpenSTA, because a ``read_spef``
+with ``-max`` or ``-min`` drops the block parasitics read before it. The
+check fails on negative slack, a missing path, or a parasitics warning
+other than a block port that the link nets replace or that no link path
+uses. ``make pnr`` without ``BLOCK`` ends with this check. Its files are
+in ``build/pnr/link``.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -1048,7 +1050,9 @@ except for ``pfc_rmrx``, whose count and routed figures are from its run
 on 19869a3, ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
 9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
 on 21329f7, ``pfc_dec_core``, whose count is from its third run on
-e077faa, and ``pfc_enc``, ``pfc_dout`` and
+e077faa, ``pfc_dproc`` and ``pfc_dec_head``, whose counts and routed
+figures are from their runs on fa27f58 (the RTL of 41bde95 with the head
+moved into ``pfc_dec_head``), and ``pfc_enc``, ``pfc_dout`` and
 ``pfc_regs``, whose counts and routed figures are from their runs on
 378a330 (the RTL of e2455ac, which is also the RTL of these units in the
 final build). The routed figures are from
@@ -1064,6 +1068,8 @@ machine shared with a full synthesis and other jobs (load average between
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 ``pfc_dec_core``  36,304  120     failed
+``pfc_dproc``     19,443  61      +1,409.1  +228.0   +1,995.1  +103.8   0    7,823    34%    76 min    12.6 GB
+``pfc_dec_head``  1,945   0       +2,350.5  +25.2    +2,385.7  +40.6    0    470      37%    7 min     2.2 GB
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
 ``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
@@ -1130,7 +1136,38 @@ logs also showed that the CTS hook of that run had never widened its
 window, because the flow clears ``DETAIL_PLACEMENT_ARGS`` after the place
 stage, so CTS passed in the default window by chance. The window now
 reaches CTS and global route through ``PFC_LEGALIZE_ARGS`` (see Block
-constraints).
+constraints). After three failures the core is split as the plan allows
+past 40,000 cells.
+
+``pfc_dproc`` (one processor, ``make pnr BLOCK=pfc_dproc JOBS=4`` on
+fa27f58) was routed in full in one pass, with the legalization window at
+placement, CTS and global route, none of which left a cell without a site.
+CTS added 8,316 hold buffers for 1,023 failing endpoints. The worst
+(-426.8 ps) were the input flops of ``in_link``, whose 2% minimum input
+delay is far below the clock insertion of the block. The router had 9,946 violations after its
+first pass and 0 after the last. As in the other blocks, the worst WC
+setup and hold paths are the recovery and removal checks from ``rst_n``.
+``pfc_dec_head`` (``make pnr BLOCK=pfc_dec_head JOBS=4``, same commit)
+followed in one pass. CTS added 408 hold buffers, and the router had 340
+violations after its first pass and 0 after the last.
+
+The processor links of the two routed blocks pass ``make pnr-link`` (at
+2691ba8, on the runs above):
+
+======================  ========  ========  =======  ========  =======
+Link                    Wire      WC setup  WC hold  BC setup  BC hold
+======================  ========  ========  =======  ========  =======
+head to processor 0     346.0 um  +1,171.8  +391.5   +1,979.6  +157.1
+processor 0 to 1        462.2 um  +616.3    +569.5   +1,536.2  +263.9
+======================  ========  ========  =======  ========  =======
+
+The wire is the setup wire. The worst setup path of both links ends at the
+read enable of the DM store's fakeregfile tile, through the hold buffers
+that the receiving block put on its ``in_link`` inputs. Between the
+processors the launch flop's clock arrives 58 ps after the capturing
+macro's (308 ps against 250 ps), and the 462 um wire with no repeater
+takes 0.93 ns from the sending output buffer through the first receiving
+buffer, which leaves +616.3 ps at WC.
 
 ``pfc_bist`` was routed in full on 21329f7, whose RTL of the unit is that
 of the final build. Its run was stopped once in detailed routing and
