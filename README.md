@@ -154,8 +154,8 @@ setup and every run.
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +64.4 ps and 32,974 cells on the final RTL (41bde95), so the cell aim is missed (`pfc_rmrx_buf` 24,546, `pfc_rmrx_bind` 4,784, `pfc_rmrx_step` 2,057); 26,520 cells at 0369167 before the stale-frame skip, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +329.5 ps after synthesis at 19869a3, 2,183,590 standard cells and 2,680 macros, `pfc_rmrx` 34,643 cells; worst path from the descriptor-queue head valid of `pfc_sched` to an event counter of `pfc_regs`; synthesis 1 h 05 min and 5.7 GB, the timing report 7 min and 9.4 GB, on a shared machine. Not rerun on the final RTL, whose LLR input changed since (the unit alone is above); the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +372.6 ps after synthesis on the final RTL (41bde95), 145,337 standard cells and 146 macros, `pfc_rmrx_buf` 24,112 and `pfc_rmrx_bind` 4,821 of them; the worst path runs from the window count of `pfc_rmrx_buf` to its finished-beat count (+905.3 ps and 139,309 cells at 0369167) | `make synth-layout` |
-| Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 36,304 at e077faa (45,908 at 6cf154b), `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); `pfc_dec_core` failed three times, in the legalization after placement, CTS and global route (see known issues); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report` |
+| Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); the decoder core as `pfc_dproc` (+1,409.1 ps WC setup, +103.8 ps BC hold, 19,443 cells and 61 macros, 7,823 um2 in 1 h 16 min and 12.6 GB) and `pfc_dec_head` (+2,350.5 ps, +25.2 ps WC hold, 7 min), both at fa27f58, after the whole `pfc_dec_core` failed three times (see known issues); the processor links across the two routed blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (41bde95); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model), and again on the netlist of 104b797 (the same RTL) with the bench that reads back-to-back writes; on that netlist `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) runs 39,231 cycles in 70 min and its trace passes the model check, run by hand after the script stopped | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_twice` |
 
@@ -224,22 +224,22 @@ These are open today. Each stays listed until it is fixed.
   the loopback quantizer.
 - Below 8 cores the CI targets run one after another and take longer than
   the 19 to 22 minutes measured on 8 cores.
-- Place and route is incomplete. `make pnr` runs the ten blocks of the
-  layout build one at a time, each at most 45,908 cells after synthesis.
-  Nine of them are routed clean at both corners. `pfc_dec_core` failed
-  three times, so we list it as a miss: detailed placement left 8 resizer
-  buffers without a site in pockets between macro halos, then with a wider
-  placement window the clock tree's own legalization left 5 clock buffers
-  without a site, and in the third run (e077faa) the legalization after
-  global route left 2 long-wire buffers without a site. The wider window
-  had not reached CTS or global route, because the flow clears
-  `DETAIL_PLACEMENT_ARGS` after placement. `syn/pnr/repair.tcl` now gives
-  both legalizations the window through a copy of its own, and no run of
-  the whole core has used it. `pfc_rmrx` was routed at 19869a3, before
-  the stale-frame skip and the later NO_DESC walk changes, which add about
-  6,000 cells after synthesis, and the final LLR input has not been placed.
-  A path that runs through two blocks is timed only in the whole layout
-  build after synthesis.
+- Place and route is incomplete. `make pnr` runs the eleven blocks of the
+  layout build one at a time, and every one has been routed clean at both
+  corners on some commit. The decoder core goes through as two blocks,
+  `pfc_dec_head` and one `pfc_dproc`, because the whole core failed three
+  times in the legalizations after placement, CTS and global route (the
+  last at e077faa). The wider window of placement had not reached CTS or
+  global route, because the flow clears `DETAIL_PLACEMENT_ARGS` after
+  placement, and `syn/pnr/repair.tcl` now passes it on. No run of the
+  whole core has used it. Processor 1 is not placed on its own, because it
+  differs from processor 0 only in the constant of its activity compare.
+  `pfc_rmrx` was routed at 19869a3, before the stale-frame skip and the
+  later NO_DESC walk changes, which add about 6,000 cells after synthesis,
+  and the final LLR input has not been placed. Apart from the processor
+  links, which `make pnr-link` times across the routed blocks, a path that
+  runs through two blocks is timed only in the whole layout build after
+  synthesis.
 - At a decoder soft reset, NO_DESC counts a beat still in flight that was
   dropped for want of a descriptor when every step ahead of it has a slot
   before the reset, as the model does. The walk that finds these beats
