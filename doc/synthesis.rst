@@ -1268,8 +1268,9 @@ Known issues
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
   moved by 315 ps.
 - The timing report of the default build needs about 12 GB.
-- A path that runs through two layout blocks is timed only after
-  synthesis, in the whole layout build (see Layout).
+- Apart from the processor links (``make pnr-link``), a path that runs
+  through two layout blocks is timed only after synthesis, in the whole
+  layout build (see Layout).
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
@@ -1282,6 +1283,9 @@ Not run
 -------
 
 - Placement and routing of the final ``pfc_rmrx`` (the routed run is of
-  19869a3), and a routed run of ``pfc_dec_core`` (see Layout results).
+  19869a3), and a run of the whole ``pfc_dec_core`` with the legalization
+  window at CTS and global route (see Layout results).
+- A separate layout of processor 1, which differs from the routed
+  ``pfc_dproc`` only in its ``INDEX``.
 - ``syn/paths.sh`` on the netlist of e9ab2ef.
 - ``syn/paths.sh`` on the layout netlist of the final RTL.
