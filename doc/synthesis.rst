@@ -25,8 +25,8 @@ The files in ``syn/`` are:
   module copies after elaboration (see Hierarchy).
 - ``unit_cells.py``, which sums the hierarchical cell report by unit.
 - ``pnr/``, the layout block tops, the flow hooks (``cts.tcl``,
-  ``repair.tcl``, ``corners.tcl``), ``run.sh`` and ``report.py`` (see
-  Layout).
+  ``repair.tcl``, ``corners.tcl``), ``run.sh``, ``report.py`` and the
+  processor-link check ``link.py`` (see Layout).
 - ``units/``, synthesis tops for ``pfc_dproc`` and ``pfc_dctl``. They only
   fix the control word and link types the way ``pfc_dec_core`` does, because
   these two units leave their type parameters at ``logic``. Verilator cannot
