@@ -279,16 +279,20 @@ def main():
 
     # LINK PARASITICS
     # Setup is timed with the longest wire that two abutting blocks can need, and hold with none.
-    rc = (ROOT / "syn" / "constraint.sdc").read_text()
-    period = re.search(r"set clock_period (\S+)", rc)[1]
+    sdc = (ROOT / "syn" / "constraint.sdc").read_text()
+    period = re.search(r"set clock_period (\S+)", sdc)[1]
     set_rc = Path(flow_variable(work, "SET_RC_TCL")[0]).read_text()
     r_um, c_um = (float(v) for v in re.search(r"set_wire_rc -signal -resistance (\S+) -capacitance (\S+)",
                                                  set_rc).groups())
     sizes = {design: die_um(files[design]["def"]) for design in (HEAD, PROC)}
     bits = [f"[{bit}]" for bit in range(width)] if width > 1 else [""]
-    head_nets = read_spef(files[HEAD]["spef"], {f"out_link{bit}" for bit in bits} | {"clk"})
-    proc_nets = read_spef(files[PROC]["spef"], {f"{port}{bit}" for port in ("in_link", "out_link") for bit in bits}
-                          | {"clk"})
+    try:
+        head_nets = read_spef(files[HEAD]["spef"], {f"out_link{bit}" for bit in bits} | {"clk"})
+        proc_nets = read_spef(files[PROC]["spef"],
+                              {f"{port}{bit}" for port in ("in_link", "out_link") for bit in bits} | {"clk"})
+    except Missing as error:
+        print(f"FAIL link: {error}")
+        return 1
     nets = {HEAD: head_nets, PROC: proc_nets}
     lengths = {}
     for corner, name in (("max", "link_max.spef"), ("min", "link_min.spef")):
