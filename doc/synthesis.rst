@@ -25,8 +25,8 @@ The files in ``syn/`` are:
   module copies after elaboration (see Hierarchy).
 - ``unit_cells.py``, which sums the hierarchical cell report by unit.
 - ``pnr/``, the layout block tops, the flow hooks (``cts.tcl``,
-  ``repair.tcl``, ``corners.tcl``), ``run.sh`` and ``report.py`` (see
-  Layout).
+  ``repair.tcl``, ``corners.tcl``), ``run.sh``, ``report.py`` and the
+  processor-link check ``link.py`` (see Layout).
 - ``units/``, synthesis tops for ``pfc_dproc`` and ``pfc_dctl``. They only
   fix the control word and link types the way ``pfc_dec_core`` does, because
   these two units leave their type parameters at ``logic``. Verilator cannot
@@ -918,8 +918,10 @@ exactly as in ``make synth-layout``.
 ===================  =====================  ================================
 Block                Top                    Contents
 ===================  =====================  ================================
-``pfc_dec_core``     ``pfc_pnr_dec_core``   head stages, ``pfc_dctl`` and
-                                            both processors
+``pfc_dproc``        ``pfc_pnr_dproc``      one decoder processor with its
+                                            RAM macros
+``pfc_dec_head``     ``pfc_pnr_dec_head``   ``pfc_dctl`` and the head stages
+                                            (``pfc_dec_head``)
 ``pfc_bist``         ``pfc_pnr_bist``       noise generator, PRBS, CRC-32,
                                             loopback
 ``pfc_rmrx``         ``pfc_pnr_rmrx``       LLR input
@@ -931,6 +933,15 @@ Block                Top                    Contents
 ``pfc_time``         ``pfc_pnr_time``       marker and tag time line
 ``pfc_regs``         ``pfc_pnr_regs``       AXI4-Lite registers
 ===================  =====================  ================================
+
+The decoder core is split into two blocks, as the plan allows past 40,000
+cells, because the whole core failed three times in the flow (see Layout
+results). ``pfc_dec_head``
+holds the controller, the LLR stages and the link register into
+processor 0, and ``pfc_dec_core`` is left with the head and the chain of
+processors. Only processor 0 is placed. Processor 1 differs from it in the
+constant of its activity compare alone (``INDEX``), so the routed
+``pfc_dproc`` stands for both.
 
 The only logic of ``pfc_top`` outside its units, the OR of the five event
 vectors into ``pfc_regs``, is in no block.
@@ -967,12 +978,48 @@ the place stage, so ``config.mk`` keeps a copy in ``PFC_LEGALIZE_ARGS``,
 and the hook fails when the copy is missing. The log of each of these
 steps prints the window it uses.
 
+Processor links
+~~~~~~~~~~~~~~~
+
+The links from the head into processor 0 and from processor 0 into
+processor 1 cross block edges. Both are registered on the sending side,
+but in the receiving processor the DM-store read address and read enable
+run from ``in_link`` to a fakeregfile pin, and the per-block runs see
+neither the wire between the blocks nor the difference between the clock
+insertion of the macro-heavy processor and that of the small head. The
+link is therefore timed once more, across both routed blocks together.
+
+``make pnr-link`` runs ``syn/pnr/link.py``, which builds a top netlist of
+the head and two copies of the processor from the routed netlists
+(``6_final.v``), and times it in OpenSTA at WC and BC with the extracted
+parasitics of both blocks (``6_final.spef``) and a propagated clock:
+
+- The three blocks abut in a row, and the clock reaches their ``clk``
+  pins at the same time. Each block's clock tree from its ``clk`` pin is
+  the routed one.
+- OpenSTA does not join the parasitics of a net that crosses a block
+  edge, so the script joins them. Each link net is the sending block's
+  port net, a wire, and the receiving block's port net, written as one net
+  of the top. Setup is timed with a wire of the width of both blocks plus
+  the height of the taller one, the longest that two abutting blocks can
+  need, with the platform's signal RC (``set_wire_rc -signal``) and no
+  repeater. Hold is timed with no wire.
+- Only paths through the processors' ``in_link`` pins are reported. The
+  other block ports are left without constraints.
+
+Setup and hold are timed in two runs of OpenSTA, because a ``read_spef``
+with ``-max`` or ``-min`` drops the block parasitics read before it. The
+check fails on negative slack, a missing path, or a parasitics warning
+other than a block port that the link nets replace or that no link path
+uses. ``make pnr`` without ``BLOCK`` ends with this check. Its files are
+in ``build/pnr/link``.
+
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 ``make pnr BLOCK=pfc_time`` runs one block through the whole flow, from a
 clean work folder under ``build/pnr``. ``make pnr`` runs every block, one
-at a time, starting with ``pfc_dec_core``. ``PNR_STEP=synth`` stops after
+at a time, starting with ``pfc_dproc``. ``PNR_STEP=synth`` stops after
 synthesis and prints the cell count. A block above 55,000 standard cells
 stops there and fails. ``JOBS`` sets the number of OpenROAD threads
 (``NUM_CORES`` of the flow).
@@ -1003,7 +1050,9 @@ except for ``pfc_rmrx``, whose count and routed figures are from its run
 on 19869a3, ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
 9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
 on 21329f7, ``pfc_dec_core``, whose count is from its third run on
-e077faa, and ``pfc_enc``, ``pfc_dout`` and
+e077faa, ``pfc_dproc`` and ``pfc_dec_head``, whose counts and routed
+figures are from their runs on fa27f58 (the RTL of 41bde95 with the head
+moved into ``pfc_dec_head``), and ``pfc_enc``, ``pfc_dout`` and
 ``pfc_regs``, whose counts and routed figures are from their runs on
 378a330 (the RTL of e2455ac, which is also the RTL of these units in the
 final build). The routed figures are from
@@ -1019,6 +1068,8 @@ machine shared with a full synthesis and other jobs (load average between
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 ``pfc_dec_core``  36,304  120     failed
+``pfc_dproc``     19,443  61      +1,409.1  +228.0   +1,995.1  +103.8   0    7,823    34%    76 min    12.6 GB
+``pfc_dec_head``  1,945   0       +2,350.5  +25.2    +2,385.7  +40.6    0    470      37%    7 min     2.2 GB
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
 ``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
@@ -1085,7 +1136,38 @@ logs also showed that the CTS hook of that run had never widened its
 window, because the flow clears ``DETAIL_PLACEMENT_ARGS`` after the place
 stage, so CTS passed in the default window by chance. The window now
 reaches CTS and global route through ``PFC_LEGALIZE_ARGS`` (see Block
-constraints).
+constraints). After three failures the core is split as the plan allows
+past 40,000 cells.
+
+``pfc_dproc`` (one processor, ``make pnr BLOCK=pfc_dproc JOBS=4`` on
+fa27f58) was routed in full in one pass, with the legalization window at
+placement, CTS and global route, none of which left a cell without a site.
+CTS added 8,316 hold buffers for 1,023 failing endpoints. The worst
+(-426.8 ps) were the input flops of ``in_link``, whose 2% minimum input
+delay is far below the clock insertion of the block. The router had 9,946 violations after its
+first pass and 0 after the last. As in the other blocks, the worst WC
+setup and hold paths are the recovery and removal checks from ``rst_n``.
+``pfc_dec_head`` (``make pnr BLOCK=pfc_dec_head JOBS=4``, same commit)
+followed in one pass. CTS added 408 hold buffers, and the router had 340
+violations after its first pass and 0 after the last.
+
+The processor links of the two routed blocks pass ``make pnr-link`` (at
+2691ba8, on the runs above):
+
+======================  ========  ========  =======  ========  =======
+Link                    Wire      WC setup  WC hold  BC setup  BC hold
+======================  ========  ========  =======  ========  =======
+head to processor 0     346.0 um  +1,171.8  +391.5   +1,979.6  +157.1
+processor 0 to 1        462.2 um  +616.3    +569.5   +1,536.2  +263.9
+======================  ========  ========  =======  ========  =======
+
+The wire is the setup wire. The worst setup path of both links ends at the
+read enable of the DM store's fakeregfile tile, through the hold buffers
+that the receiving block put on its ``in_link`` inputs. Between the
+processors the launch flop's clock arrives 58 ps after the capturing
+macro's (308 ps against 250 ps), and the 462 um wire with no repeater
+takes 0.93 ns from the sending output buffer through the first receiving
+buffer, which leaves +616.3 ps at WC.
 
 ``pfc_bist`` was routed in full on 21329f7, whose RTL of the unit is that
 of the final build. Its run was stopped once in detailed routing and
@@ -1118,12 +1200,34 @@ with the ASAP7 RVT cell models and the macro models of ``dv/macros``:
   ``dv/model/check_trace.py`` without the encoder probe. Synthesis removes
   the tail, term and fresh flags of the encoder output, which nothing
   downstream reads, so the netlist has no probe. The coded stream is
-  still checked bit for bit at its port. The check also fails a trace
-  that lacks coded or decoded beats or any information beat.
+  still checked bit for bit at its port.
+
+The scenario testbench reads every command of the scenario files that the
+top-level testbench reads, back-to-back register writes (``WB``)
+included, and drives the LLR beats of the scenario's ``llr.txt`` when it
+has one. The check fails a trace that lacks any information or LLR beat of
+the scenario. A looped-back scenario must also show coded and decoded
+beats, while one that drives its LLR beats from its file may decode
+nothing, as the NO_DESC scenarios do. The simulation has a wall-time
+limit of three hours (``GATE_TIMEOUT`` in seconds).
 
 The testbench drives the netlist 0.5 ns after its own edge and clocks it
 0.1 ns late, so that the cycle numbers of the trace are those of the RTL
 testbench. Planned sink stalls (``sink.txt``) are not supported.
+
+On the netlist of 104b797 (the RTL of 41bde95, 145,337 cells and 146
+macros), ``make gate-reset`` passes with the same figures as below (256 s
+on a loaded machine), ``make gate-scenario`` passes ``small_dec_active``
+(2,670 cycles in 266 s, 266 coded and 218 decoded beats with their
+latencies), and ``small_dec_nodesc_twice`` runs to its end (39,231 cycles
+in 70 min, about 9 cycles per second). The model checks its 1,005 LLR
+beats, the 45 bursts of three back-to-back writes that set the decoder
+soft reset, release it and set it again, and the NO_DESC count read after
+each. The scenario expects no decoded beat. That last run
+was checked by running the simulation and ``dv/gate/check_gate_trace.py``
+by hand, because ``dv/gate/run.sh`` was edited while it ran and stopped
+after the simulation. A second run through ``make gate-scenario
+GATE_SCENARIO=small_dec_nodesc_twice`` was started.
 
 On the netlist of the final RTL (0369167), both checks pass, as they did
 on e2455ac. ``make gate-reset`` finds every control output known in all
@@ -1164,8 +1268,9 @@ Known issues
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
   moved by 315 ps.
 - The timing report of the default build needs about 12 GB.
-- A path that runs through two layout blocks is timed only after
-  synthesis, in the whole layout build (see Layout).
+- Apart from the processor links (``make pnr-link``), a path that runs
+  through two layout blocks is timed only after synthesis, in the whole
+  layout build (see Layout).
 - ABC fails on ``pfc_len_mod`` at the layout configuration when that
   module is mapped on its own (an assertion in ``Aig_ManDupDfs``, with and
   without ``SYNTH_OPT_HIER``). ``make synth-layout`` therefore keeps only
@@ -1178,6 +1283,9 @@ Not run
 -------
 
 - Placement and routing of the final ``pfc_rmrx`` (the routed run is of
-  19869a3), and a routed run of ``pfc_dec_core`` (see Layout results).
+  19869a3), and a run of the whole ``pfc_dec_core`` with the legalization
+  window at CTS and global route (see Layout results).
+- A separate layout of processor 1, which differs from the routed
+  ``pfc_dproc`` only in its ``INDEX``.
 - ``syn/paths.sh`` on the netlist of e9ab2ef.
 - ``syn/paths.sh`` on the layout netlist of the final RTL.
