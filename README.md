@@ -150,8 +150,8 @@ setup and every run.
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | -5.9 ps, 41,623 cells and 10 macros on the final RTL (41bde95), so the target is missed by 5.9 ps, on a path from the `dec_head_valid` input (600 ps input delay) through the decision into the finished-beat count of `pfc_rmrx_buf`; +259.8 ps at 0369167 before the stale-frame skip and the later NO_DESC walk changes, +51.5 ps at 123fcac between them | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +64.4 ps and 32,974 cells on the final RTL (41bde95), so the cell aim is missed (`pfc_rmrx_buf` 24,546, `pfc_rmrx_bind` 4,784, `pfc_rmrx_step` 2,057); 26,520 cells at 0369167 before the stale-frame skip, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,126 cells and 10 macros on the final RTL (`pfc_rmrx_buf` 30,508); the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.6 ps and 29,905 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +329.5 ps after synthesis at 19869a3, 2,183,590 standard cells and 2,680 macros, `pfc_rmrx` 34,643 cells; worst path from the descriptor-queue head valid of `pfc_sched` to an event counter of `pfc_regs`; synthesis 1 h 05 min and 5.7 GB, the timing report 7 min and 9.4 GB, on a shared machine. Not rerun on the final RTL, whose LLR input changed since (the unit alone is above); the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +372.6 ps after synthesis on the final RTL (41bde95), 145,337 standard cells and 146 macros, `pfc_rmrx_buf` 24,112 and `pfc_rmrx_bind` 4,821 of them; the worst path runs from the window count of `pfc_rmrx_buf` to its finished-beat count (+905.3 ps and 139,309 cells at 0369167) | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
