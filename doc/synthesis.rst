@@ -645,6 +645,45 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
+The default build at 0cff33a, the last run of ``make synth``, meets
+333 MHz at WC after synthesis with +142.9 ps and no failing endpoint. Its
+RTL is the final one except that the decoder head stages later became a
+module of their own (``pfc_dec_head``) with the same logic. It has
+2,106,634 standard cells and 2,680 macros, and the LLR input is 37,849 of
+them. The hold slack at BC before clock tree synthesis is -2.3 ps.
+Synthesis took 18 min 27 s with a 5.6 GB peak, the timing report about
+3 min and ``syn/paths.sh`` about 5 min, on a machine with one small
+layout-free job beside it. With ``SLACK_MAX=1500`` it finds 1,320
+endpoints within 1,500 ps of the clock. The worst path into each unit is:
+
+======================================  =========  =====================
+End unit                                Endpoints  Worst slack (ps)
+======================================  =========  =====================
+``pfc_rmrx_buf``                        682        +142.9
+``pfc_regs``                            33         +302.6
+``pfc_sched`` completion queue          198        +454.5
+``pfc_rmrx_buf`` frame-start store      6          +495.3
+``pfc_rmrx_buf`` buffer RAM wrapper     43         +525.4
+``pfc_rmrx_step``                       6          +759.6
+``pfc_sched`` descriptor queue          169        +830.5
+``pfc_rmrx_issue``                      1          +871.8
+``pfc_tbl`` host copy                   1          +965.5
+``pfc_rmrx_chain``                      23         +1,041.2
+``pfc_time``                            9          +1,088.8
+``pfc_rmrx_bind``                       12         +1,125.3
+``pfc_bist`` noise generator            5          +1,488.9
+======================================  =========  =====================
+
+Every path into the LLR input, the queues of ``pfc_sched`` and the worst
+ones into ``pfc_regs`` now start in the window and buffer state of
+``pfc_rmrx_buf``, and none starts in the descriptor queue, because the
+decision reads the head only through compares registered a cycle ahead.
+The worst path runs from the window count to the window. The other
+endpoints start in the AXI4-Lite write FIFOs of ``pfc_regs`` (into the
+host table copy and ``pfc_regs``), in ``pfc_time``, in ``pfc_regs`` and in
+the noise generator. Units not in the table have no endpoint within
+1,500 ps.
+
 The default build at 19869a3, the last run of ``make synth``, meets
 333 MHz at WC after synthesis with +329.5 ps. It has 2,183,590 standard
 cells and 2,680 macros, and the LLR input is 34,643 of them. Synthesis took

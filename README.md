@@ -152,7 +152,7 @@ setup and every run.
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,126 cells and 10 macros on the final RTL (`pfc_rmrx_buf` 30,508); the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.6 ps and 29,905 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +329.5 ps after synthesis at 19869a3, 2,183,590 standard cells and 2,680 macros, `pfc_rmrx` 34,643 cells; worst path from the descriptor-queue head valid of `pfc_sched` to an event counter of `pfc_regs`; synthesis 1 h 05 min and 5.7 GB, the timing report 7 min and 9.4 GB, on a shared machine. Not rerun on the final RTL, whose LLR input changed since (the unit alone is above); the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis at 0cff33a (the final RTL but for the head stages, later moved into `pfc_dec_head` with the same logic), 2,106,634 standard cells and 2,680 macros, `pfc_rmrx` 37,849 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 18 min 27 s with a 5.6 GB peak; the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +372.6 ps after synthesis on the final RTL (41bde95), 145,337 standard cells and 146 macros, `pfc_rmrx_buf` 24,112 and `pfc_rmrx_bind` 4,821 of them; the worst path runs from the window count of `pfc_rmrx_buf` to its finished-beat count (+905.3 ps and 139,309 cells at 0369167) | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); the decoder core as `pfc_dproc` (+1,409.1 ps WC setup, +103.8 ps BC hold, 19,443 cells and 61 macros, 7,823 um2 in 1 h 16 min and 12.6 GB) and `pfc_dec_head` (+2,350.5 ps, +25.2 ps WC hold, 7 min), both at fa27f58, after the whole `pfc_dec_core` failed three times (see known issues); the processor links across the two routed blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
