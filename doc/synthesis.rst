@@ -652,8 +652,8 @@ module of their own (``pfc_dec_head``) with the same logic. It has
 2,106,634 standard cells and 2,680 macros, and the LLR input is 37,849 of
 them. The hold slack at BC before clock tree synthesis is -2.3 ps.
 Synthesis took 18 min 27 s with a 5.6 GB peak, the timing report about
-3 min and ``syn/paths.sh`` about 5 min, on a machine with one small
-layout-free job beside it. With ``SLACK_MAX=1500`` it finds 1,320
+3 min and ``syn/paths.sh`` about 5 min, on a machine shared with
+simulation jobs. With ``SLACK_MAX=1500`` it finds 1,320
 endpoints within 1,500 ps of the clock. The worst path into each unit is:
 
 ======================================  =========  =====================
