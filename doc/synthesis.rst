@@ -1137,15 +1137,12 @@ On the netlist of 104b797 (the RTL of 41bde95, 145,337 cells and 146
 macros), ``make gate-reset`` passes with the same figures as below (256 s
 on a loaded machine), ``make gate-scenario`` passes ``small_dec_active``
 (2,670 cycles in 266 s, 266 coded and 218 decoded beats with their
-latencies), and ``small_dec_nodesc_twice`` runs to its end (39,231 cycles
-in 70 min, about 9 cycles per second). The model checks its 1,005 LLR
+latencies), and ``make gate-scenario GATE_SCENARIO=small_dec_nodesc_twice``
+passes too (39,231 cycles in 56 min, about 12 cycles per second on a
+loaded machine). The model checks its 1,005 LLR
 beats, the 45 bursts of three back-to-back writes that set the decoder
 soft reset, release it and set it again, and the NO_DESC count read after
-each. The scenario expects no decoded beat. That last run
-was checked by running the simulation and ``dv/gate/check_gate_trace.py``
-by hand, because ``dv/gate/run.sh`` was edited while it ran and stopped
-after the simulation. A second run through ``make gate-scenario
-GATE_SCENARIO=small_dec_nodesc_twice`` was started.
+each. The scenario expects no decoded beat.
 
 On the netlist of the final RTL (0369167), both checks pass, as they did
 on e2455ac. ``make gate-reset`` finds every control output known in all

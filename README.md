@@ -153,7 +153,7 @@ what one routed run takes. `doc/synthesis.rst` has the setup and every run.
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_dec_core` 36,304 at e077faa (45,908 at 6cf154b), `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild, then `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7 | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); `pfc_dec_core` failed three times, in the legalization after placement, CTS and global route (see known issues); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (41bde95); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model), and again on the netlist of 104b797 (the same RTL) with the bench that reads back-to-back writes; on that netlist `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) runs 39,231 cycles in 70 min and its trace passes the model check, run by hand after the script stopped | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_twice` |
+| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model), and again on the netlist of 104b797 (the same RTL) with the bench that reads back-to-back writes; on that netlist `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes too (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_twice` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
