@@ -7,8 +7,8 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 top=pfc_top_layout
 work=${SYN_WORK:-$root/build/syn}
 netlist=$work/results/asap7/$top/base/1_2_yosys.v
-# A NO_DESC scenario of about 40,000 cycles takes more than an hour at the
-# 10 cycles per second of a loaded machine.
+# A NO_DESC scenario of about 40,000 cycles takes about an hour at the
+# 10 to 12 cycles per second of a loaded machine.
 limit=${GATE_TIMEOUT:-10800}
 if [[ -n $scenario ]]; then
   check=gate-scenario
