@@ -488,5 +488,6 @@ second soft reset shortly after the first opens no new case.
      - minor
      - If the decoder core is split for layout, the link is timed across
        the two routed blocks.
-     - ``make pnr`` of both blocks and the link check that the README
-       names
+     - ``make pnr BLOCK=pfc_dproc`` and ``make pnr BLOCK=pfc_dec_head``,
+       and ``make pnr-link``, which times both routed blocks together
+       with their parasitics
