@@ -151,7 +151,7 @@ module pfc_rmrx #(
   logic ahead_behind;
   logic ahead_behind_next;
   logic compare_empty;  // the comparisons acted on found no open descriptor
-  logic one_step_half;  // a bind with a one-half step, and a drop run from half 1
+  logic bind_one_half;  // a bind of the first window half alone, and a drop run from half 1
   logic store_write;
   logic store_partial;
   logic [INDEX_W-1:0] store_index;
@@ -176,7 +176,7 @@ module pfc_rmrx #(
       .window_q         (window_q),
       .window_count_q   (window_count_q),
       .consume          (consume),
-      .one_step_half    (one_step_half),
+      .bind_one_half    (bind_one_half),
       .drop_beat        (drop_beat),
       .store_write      (store_write),
       .store_partial    (store_partial),
@@ -289,7 +289,7 @@ module pfc_rmrx #(
       .need_v         (need_v)
   );
 
-  assign one_step_half = bind_now && through && (step_halves == 3'd1) && window_q[1].sof;
+  assign bind_one_half = bind_now && through && (skip_count == 2'd0) && window_q[1].sof;
 
   assign dec_head_bind = bind_now && !srst;
   assign dec_head_lost = lost_any && !srst;

@@ -30,7 +30,7 @@ module pfc_rmrx_buf #(
     output half_t window_q[WINDOW],
     output logic [$clog2(WINDOW+1)-1:0] window_count_q,
     input logic [$clog2(WINDOW+1)-1:0] consume,
-    input logic one_step_half,  // a bind with a one-half step, and a drop run from half 1
+    input logic bind_one_half,  // a bind of the first window half alone, and a drop run from half 1
 
     output logic drop_beat,  // counts as OVERRUN
 
@@ -239,7 +239,7 @@ module pfc_rmrx_buf #(
   // oldest beat now.
   assign full = held_before >= COUNT_W'(BUF_DEPTH);
   assign frees_oldest = window_q[0].beat_last ? (consume != '0) :
-      ((consume > WIN_W'(1)) && !one_step_half);
+      ((consume > WIN_W'(1)) && !bind_one_half);
   assign drop = decide && full && !frees_oldest;
   assign accept = decide && !drop;
   assign drop_beat = drop;
@@ -629,7 +629,7 @@ module pfc_rmrx_buf #(
 
   // A drop beside a bind that passes only stale frames has nothing to cut.
   a_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !one_step_half |->
+  assert property (@(posedge clk) disable iff (!rst_n) cut_line && !bind_one_half |->
       carrier > (WIN_W + 1)'(consume))
   else $error("pfc_rmrx_buf: dropped beat with no held beat before it");
 
@@ -644,7 +644,7 @@ module pfc_rmrx_buf #(
 
   a_overrun_rule :
   assert property (@(posedge clk) disable iff (!rst_n) decide |->
-      drop == ((held_before - (one_step_half ? finished_at[1] : finished_now)) >=
+      drop == ((held_before - (bind_one_half ? finished_at[1] : finished_now)) >=
                COUNT_W'(BUF_DEPTH)))
   else $error("pfc_rmrx_buf: overrun decision differs from the held count after consume");
 
