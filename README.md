@@ -146,18 +146,18 @@ setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 19 min 28 s for one whole `bash .ci/run` on a clean clone of a485022 with an empty HOME and 8 cores, with no other job on the machine (22 min 14 s on 1174457 beside a one-core seed loop); later commits change only documents | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass on the final RTL (41bde95) with the present generator, in 5 min 26 s with `JOBS=3` on a shared machine. Seeds 201 to 700 were run once on the RTL of 19869a3 with the generator at ee83c7f: 499 pass and one fails as a listed known issue (`regress_281`) | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Random regression | all pass | 700 of 700 seeds pass on the final RTL with the present generator (seeds 1 to 200, which `make regress SEEDS=200` runs, and seeds 201 to 700 once), in 12 min 36 s with `JOBS=6` on a shared machine. The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and one refused out-of-order decoder push per drawn seed | `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,126 cells and 10 macros on the final RTL (`pfc_rmrx_buf` 30,508); the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.6 ps and 29,905 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis at 0cff33a (the final RTL but for the head stages, later moved into `pfc_dec_head` with the same logic), 2,106,634 standard cells and 2,680 macros, `pfc_rmrx` 37,849 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 18 min 27 s with a 5.6 GB peak; the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +372.6 ps after synthesis on the final RTL (41bde95), 145,337 standard cells and 146 macros, `pfc_rmrx_buf` 24,112 and `pfc_rmrx_bind` 4,821 of them; the worst path runs from the window count of `pfc_rmrx_buf` to its finished-beat count (+905.3 ps and 139,309 cells at 0369167) | `make synth-layout` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +631.7 ps after synthesis on the final RTL, 141,801 standard cells and 146 macros, `pfc_rmrx` 28,663 of them; the worst path runs from the window count of `pfc_rmrx_buf`; synthesis 4 min 56 s | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); the decoder core as `pfc_dproc` (+1,409.1 ps WC setup, +103.8 ps BC hold, 19,443 cells and 61 macros, 7,823 um2 in 1 h 16 min and 12.6 GB) and `pfc_dec_head` (+2,350.5 ps, +25.2 ps WC hold, 7 min), both at fa27f58, after the whole `pfc_dec_core` failed three times (see known issues); the processor links across the two routed blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (41bde95); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the same netlist (2,670 cycles, no X, 218 decoded beats with their latencies checked by the model), and again on the netlist of 104b797 (the same RTL) with the bench that reads back-to-back writes; on that netlist `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes too (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_twice` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL; LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the netlist of the final RTL (266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 469 s); GATE_OPEN_RESULT; on the netlist of 104b797 (the LLR input before its release changes) `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes with the bench that reads back-to-back writes (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
@@ -199,15 +199,6 @@ These are open today. Each stays listed until it is fixed.
   stale-frame skip). Tags and their compares still ride in the window, and
   the window and buffer state of `pfc_rmrx_buf` take most of the cells. We
   do no more work on this aim.
-- In tb_pfc_rmrx, the buffer occupancy next to a frame with no complete
-  step or a lost take, with stale frame starts right behind it, differs by
-  one slot between the unit and the bench's model of "Step slots", so one
-  side drops a beat as OVERRUN that the other keeps and the frame is then
-  cut and flagged short and overrun (`stale_bursts_packed` on seeds 55, 94,
-  95 and 108 and `stale_bursts_jitter` on seed 99 of seeds 1 to 160, listed
-  as known issues). The beat is counted and the frame flagged, but where
-  the unit drops it the specification keeps it. No top-level test or
-  regression seed reaches this case.
 - The noise generator is 3,232 cells per sample against an aim of 2,500,
   after two reworks (narrower widths, a shared scale stage, a free-running
   pipeline). The inverse-CDF core is about 2,000 cells of it, and reaching
@@ -275,11 +266,15 @@ These are open today. Each stays listed until it is fixed.
 - The one mutant row of `rtl/pfc_pkg.sv` (M119, in `dec_latency`) runs
   `tb_pfc_regs`, because with a wrong latency no top-level build
   elaborates.
-- Fifteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
+- Eighteen mutant rows of the LLR input run `tb_pfc_rmrx` on all its seeds,
   and each builds that bench again. Mutant builds are compiled at `-O0`.
   The first row of each bench builds it before the other rows of that bench
   start, so they take the objects of the unchanged files from the compiler
   cache. A mutant's seed loop ends at its first failing seed.
+- The trace checker still accepts a completion window, not one cycle, for
+  the record of a frame with no complete step, and it accepts either a tag
+  or zero in an aborted record. Both lie outside the rules that the release
+  changes pinned.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
