@@ -146,12 +146,12 @@ setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 19 min 28 s for one whole `bash .ci/run` on a clean clone of a485022 with an empty HOME and 8 cores, with no other job on the machine (22 min 14 s on 1174457 beside a one-core seed loop); later commits change only documents | `bash .ci/run` |
-| Random regression | all pass | 700 of 700 seeds pass on the final RTL with the present generator (seeds 1 to 200, which `make regress SEEDS=200` runs, and seeds 201 to 700 once), in 12 min 36 s with `JOBS=6` on a shared machine. The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and one refused out-of-order decoder push per drawn seed | `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
+| Random regression | all pass | 200 of 200 seeds pass on the final RTL (11 min 13 s with `JOBS=2` beside the CI run), and seeds 1 to 700 passed once on cac4ab8, the RTL before the last one-line fix of the LLR input (12 min 36 s with `JOBS=6`). The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and a refused out-of-order decoder push | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1`, `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,126 cells and 10 macros on the final RTL (`pfc_rmrx_buf` 30,508); the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
-| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.6 ps and 29,905 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
+| LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,029 cells and 10 macros on the final RTL; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
+| LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.8 ps and 29,821 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis at 0cff33a (the final RTL but for the head stages, later moved into `pfc_dec_head` with the same logic), 2,106,634 standard cells and 2,680 macros, `pfc_rmrx` 37,849 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 18 min 27 s with a 5.6 GB peak; the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +631.7 ps after synthesis on the final RTL, 141,801 standard cells and 146 macros, `pfc_rmrx` 28,663 of them; the worst path runs from the window count of `pfc_rmrx_buf`; synthesis 4 min 56 s | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
@@ -192,7 +192,7 @@ are not frame-end errors. Each point runs to 200 errors or 31 million bits
 
 These are open today. Each stays listed until it is fixed.
 
-- The LLR input is 29,905 cells alone at the layout configuration
+- The LLR input is 29,821 cells alone at the layout configuration
   against an aim of 10,000 (`syn/synth.sh pfc_syn_rmrx` on the final RTL),
   after three attempts and the removal of the soft-reset walk (30,780 cells
   before the rebuild, 22,138 after it, 32,974 with the walk and the
