@@ -141,10 +141,10 @@ setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 102 of 106 pass on the four CI builds on the final RTL (41bde95), and 4 fail as listed known issues (`small_dec_half_frames`, `lanes1_dec_half_frames`, `small_dec_nodesc_second`, `lanes1_dec_nodesc_second`); 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64, with its scenarios `stale_bursts_packed` and `stale_bursts_jitter` listed as known issues (they fail on seeds 9, 18, 31, 35, 37 and 41, and 10 and 59). Seeds 65 to 160 of `tb_pfc_rmrx` pass on the final RTL with the same two scenarios excused (96 of 96, run once outside CI by a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 109 rows: 96 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 705 of 705 (100%) and branches 1,038 of 1,044 (99.4%) on the final RTL (41bde95), over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the six missed branches are in `pfc_rmrx_bind` (4, in the NO_DESC walk) and `pfc_rmrx_step` (2) | `make test coverage-report` |
-| Cover points of the test plan | all hit | 53 of 53 on the final RTL (41bde95), including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 113 rows: 100 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 19 min 28 s for one whole `bash .ci/run` on a clean clone of a485022 with an empty HOME and 8 cores, with no other job on the machine (22 min 14 s on 1174457 beside a one-core seed loop); later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (11 min 13 s with `JOBS=2` beside the CI run), and seeds 1 to 700 passed once on cac4ab8, the RTL before the last one-line fix of the LLR input (12 min 36 s with `JOBS=6`). The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and a refused out-of-order decoder push | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1`, `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
