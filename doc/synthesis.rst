@@ -645,10 +645,19 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
+The default build on the final RTL meets 333 MHz at WC after synthesis with
++142.9 ps and no failing endpoint, on the same worst path as the run at
+0cff33a below (window count to window of ``pfc_rmrx_buf``). It has
+2,109,725 standard cells and 2,680 macros, and the LLR input is 37,860 of
+them. Synthesis took 41 min 46 s with a 5.6 GB peak, at low priority on a
+machine that ran the CI targets at the same time.
+
 The default build at 0cff33a, the last run of ``make synth``, meets
 333 MHz at WC after synthesis with +142.9 ps and no failing endpoint. Its
 RTL is the final one except that the decoder head stages later became a
-module of their own (``pfc_dec_head``) with the same logic. It has
+module of their own (``pfc_dec_head``) with the same logic, and one
+condition of ``pfc_rmrx_buf`` (the hold of a stale frame start behind a
+bound frame with no complete step) changed by one term. It has
 2,106,634 standard cells and 2,680 macros, and the LLR input is 37,849 of
 them. The hold slack at BC before clock tree synthesis is -2.3 ps.
 Synthesis took 18 min 27 s with a 5.6 GB peak, the timing report about

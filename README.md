@@ -145,19 +145,19 @@ setup and every run.
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 113 rows: 100 killed, 11 proved equivalent (M08, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120) and 2 waived (M15, M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs` | `make mutants`, with each proof run by `make mutant-proofs` as `dv/mutants/equivalent.tsv` gives it |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 19 min 28 s for one whole `bash .ci/run` on a clean clone of a485022 with an empty HOME and 8 cores, with no other job on the machine (22 min 14 s on 1174457 beside a one-core seed loop); later commits change only documents | `bash .ci/run` |
+| CI run time | about half an hour | 22 min 11 s for one whole `bash .ci/run` on a clean clone of 0a2e485 with an empty HOME and 8 cores, beside a low-priority full synthesis, the gate-level runs and the sweep; later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | 200 of 200 seeds pass on the final RTL (11 min 13 s with `JOBS=2` beside the CI run), and seeds 1 to 700 passed once on cac4ab8, the RTL before the last one-line fix of the LLR input (12 min 36 s with `JOBS=6`). The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and a refused out-of-order decoder push | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1`, `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL (41bde95), in 4 min 34 s with `JOBS=3 BUILD_PARALLEL=2` and a warm compiler cache, nearly all of it building | `make sweep JOBS=3 BUILD_PARALLEL=2` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL, in 9 min 32 s with `JOBS=2 BUILD_PARALLEL=1` beside the CI run | `make sweep JOBS=2 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,029 cells and 10 macros on the final RTL; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.8 ps and 29,821 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis at 0cff33a (the final RTL but for the head stages, later moved into `pfc_dec_head` with the same logic), 2,106,634 standard cells and 2,680 macros, `pfc_rmrx` 37,849 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 18 min 27 s with a 5.6 GB peak; the worst path into each unit is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +631.7 ps after synthesis on the final RTL, 141,801 standard cells and 146 macros, `pfc_rmrx` 28,663 of them; the worst path runs from the window count of `pfc_rmrx_buf`; synthesis 4 min 56 s | `make synth-layout` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis on the final RTL, 2,109,725 standard cells and 2,680 macros, `pfc_rmrx` 37,860 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 41 min 46 s with a 5.6 GB peak at low priority beside the CI run (18 min 27 s at 0cff33a, one term of `pfc_rmrx_buf` earlier, on a quieter machine); the worst path into each unit, from the run at 0cff33a, is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +622.4 ps after synthesis on the final RTL, 141,786 standard cells and 146 macros, `pfc_rmrx` 28,648 of them; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`; synthesis 6 min 42 s beside the CI run | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); the decoder core as `pfc_dproc` (+1,409.1 ps WC setup, +103.8 ps BC hold, 19,443 cells and 61 macros, 7,823 um2 in 1 h 16 min and 12.6 GB) and `pfc_dec_head` (+2,350.5 ps, +25.2 ps WC hold, 7 min), both at fa27f58, after the whole `pfc_dec_core` failed three times (see known issues); the processor links across the two routed blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL; LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the netlist of the final RTL (266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 469 s); GATE_OPEN_RESULT; on the netlist of 104b797 (the LLR input before its release changes) `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes with the bench that reads back-to-back writes (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
+| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the netlist of the final RTL (2,670 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 252 s); `small_dec_nodesc_open` (a decoder soft reset right after beats with no descriptor) was started on that netlist and had not finished when these figures were written, so no NO_DESC soft-reset scenario has passed on the final netlist; on the netlist of 104b797 (the LLR input before its release changes) `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes with the bench that reads back-to-back writes (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
