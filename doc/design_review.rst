@@ -1,11 +1,17 @@
 Design review
 =============
 
-The architecture plan was reviewed against the requirements before design
-work started, and a second review read the plan again later. Reviewers
-worked concrete cases through the plan and reported only faults they could
-show. Each fault below was fixed in the plan or in the specification, and
-the last column names the test or run that covers it.
+We reviewed the architecture plan against the requirements before any
+design work started, and every later plan that changed the architecture got
+a review of its own. Reviewers worked concrete cases through the plan and
+reported only faults they could show. Each fault below was fixed in the
+plan or in the specification, or its row says why not, and the last column
+names the test or run that covers it.
+
+Scenarios, top-level tests, unit testbenches and the Python checks named
+below run in ``make test``, and the proofs in ``make formal``, which CI
+runs. Every other run names its own target, and those targets run outside
+CI.
 
 First review
 ------------
@@ -27,78 +33,90 @@ First review
      - Stores are addressed by step, not by cycle, and a check result
        reaches its bit only when the check's slot is at most m_max after
        the bit's. Gaps are counted as underruns (see R2-1).
-     - scenarios dec_jitter and dec_pause (every rate, gaps inside chains, exact slots); assertion-free by design, because gaps are legal
+     - Scenarios ``dec_jitter`` and ``dec_pause`` (every rate, gaps inside
+       chains, exact slots). No assertion forbids a gap, because R2-1 made
+       gaps legal.
    * - DR-2
      - A reset or an overrun drops a few beats, and every later frame binds
        to shifted data.
      - critical
      - Info frames bind to the data after TLAST, with fill and excess drop.
        LLR frames bind by the tag at a frame start.
-     - scenarios enc_mix (TLAST early and late), dec_overrun and dec_binding
+     - Scenarios ``enc_mix`` (TLAST early and late), ``dec_overrun`` and
+       ``dec_binding``.
    * - DR-3
      - After a reset with every processor full, RAM delay lines return the
        aborted frames' control bits, which complete twice or leave as X.
      - major
      - Control bits ride in reset flops or are gated by fill counters that
        every reset clears.
-     - tb_pfc_dec_core and tb_pfc_time (resets with every processor full), scenario dec_reset; make gate-reset on the layout netlist (every control output known from the release of rst_n, no stream traffic)
+     - tb_pfc_dec_core and tb_pfc_time (resets with every processor
+       full) and scenario ``dec_reset``. ``make gate-reset`` starts the
+       layout netlist from X and checks every control output after
+       ``rst_n`` is released, with no stream traffic.
    * - DR-4
      - The host reads completions late and a decoded frame's record is
        lost.
      - major
      - A descriptor is accepted only when its completion entry can be
        reserved.
-     - tb_pfc_sched, scenario regs_tables
+     - tb_pfc_sched, scenario ``regs_tables``, and the completion-queue
+       proofs of ``formal-queues``.
    * - DR-5
      - Encoder markers on a fixed-delay line land on the wrong beat when
        the modem stalls.
      - major
      - Markers and tags ride in the step struct, and the packed streams
        carry per-half flags.
-     - tb_pfc_rmtx, scenarios enc_markers and enc_backpressure (latency of every beat)
+     - tb_pfc_rmtx, and scenarios ``enc_markers`` and
+       ``enc_backpressure`` with the latency of every beat.
    * - DR-6
      - The active count changes between continuous frames, and the new
        processors read stale memory.
      - major
      - The count is sampled at a fresh start only.
-     - scenario dec_active
+     - Scenario ``dec_active``.
    * - DR-7
      - Masks counted from the frame start let short continuous frames
        reach the previous chain.
      - major
      - Masks count steps since the chain's fresh start.
-     - scenarios dec_active and dec_binding, tb_pfc_dec_core
+     - Scenarios ``dec_active`` and ``dec_binding``, tb_pfc_dec_core.
    * - DR-8
      - A residual error leaves the syndrome former nonzero, and the next
        frame reports phantom unsatisfied checks.
      - minor
      - The syndrome former and the encoder state clear at every fresh
        start.
-     - tb_pfc_dout, scenario dec_residual
+     - tb_pfc_dout, scenario ``dec_residual``.
    * - DR-9
      - A one-stage offset min-sum misses 333 MHz, and without a bypass the
        processor needs P_PROC = 13, which breaks the 1,700-cycle budget.
      - critical
      - Two-stage check node, mandatory CN-to-VN bypass, P_PROC at most 9.
-     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); timing: syn/synth.sh pfc_syn_dproc gives +1,596 ps at the slow corner after synthesis, and no failing endpoint of make synth at 9adbc25 lies in a processor
+     - L is checked by the top-level test ``regs`` and on every decoded
+       beat of the decoder scenarios. Timing is checked by
+       ``syn/synth.sh pfc_syn_dproc`` and ``make synth`` (see Synthesis
+       and timing, sections Decoder processor and Full build).
    * - DR-10
      - Forming the posterior first and then subtracting each message is
        too slow.
      - minor
      - Each outgoing message is formed directly from lambda and the other
        two messages.
-     - syn/synth.sh pfc_syn_dproc (worst path in the first check-node stage, the VNU passes)
+     - ``syn/synth.sh pfc_syn_dproc``, whose worst path lies in the
+       first check-node stage, not in the VNU.
    * - DR-11
      - The head and tail budget was 48 cycles, the arithmetic gives 56.
      - minor
      - Corrected.
-     - sv_regs (LAT_DEC against the formula)
+     - Top-level test ``regs`` (LAT_DEC against the formula).
    * - DR-12
      - The host rewrites a slot between two continuous frames, and the
        chain continues under new tables.
      - major
      - A slot used by an open chain is locked.
-     - top-level test tables, scenario regs_tables
+     - Top-level test ``tables``, scenario ``regs_tables``.
 
 Second review
 -------------
@@ -117,11 +135,11 @@ Second review
        for its fixed slot, so the rest of the chain is decoded from zero
        LLRs.
      - critical
-     - A step's slot follows the arrival of its LLRs, s(k) = max(a(k),
-       s(k-1)+1). Late check results are dropped by the slot rule, so only
-       bits near the pause lose messages. The wait field reports the
-       extra delay.
-     - scenario dec_pause
+     - A step's slot follows the arrival of its LLRs, as the
+       specification's "Step slots" gives it. Late check results are
+       dropped by the slot rule, so only bits near the pause lose
+       messages. The wait field reports the extra delay.
+     - Scenario ``dec_pause``.
    * - R2-2
      - An LLR frame dropped for want of a descriptor leaves that
        descriptor to bind to the next frame, and every later frame is
@@ -130,14 +148,14 @@ Second review
      - The encoder sends the descriptor tag at each frame start, and the
        decoder binds only on a matching tag, completing skipped
        descriptors as lost.
-     - scenario dec_binding
+     - Scenario ``dec_binding``.
    * - R2-3
      - At rate 2/3 the first step of a back-to-back fresh frame claims the
        cycle of the previous frame's last step.
      - major
      - The slot rule serializes every step after its predecessor, across
        frames and chains.
-     - scenario dec_rate23
+     - Scenario ``dec_rate23``.
    * - R2-4
      - Filling a short LLR frame with erasures takes the next frame's
        cycles, and the radio cannot stall.
@@ -145,21 +163,21 @@ Second review
      - A short LLR frame ends at its last complete step and is closed with
        TLAST and err. Phase continuity of the chain uses the descriptor
        length.
-     - scenario dec_binding, tb_pfc_rmrx
+     - Scenario ``dec_binding``, tb_pfc_rmrx.
    * - R2-5
      - After one sink stall the output FIFO delays every later marker of a
        continuous chain, unseen by the latency register.
      - major
      - Every decoded beat reports its extra delay in the wait field of
        TUSER, so the port delay is LAT_DEC_PORT plus wait.
-     - scenarios dec_sink_stall and dec_sink_throttle
+     - Scenarios ``dec_sink_stall`` and ``dec_sink_throttle``.
    * - R2-6
      - With T = 3 every pair of pre-store edges shares a phase, so ten
        banks cannot hold the code.
      - major
      - Twelve pre-store banks. The bank map is an edge coloring of a
        multigraph of degree 8, which twelve colors always cover.
-     - dv/tests/test_tables.py (ten and eleven banks fail, twelve succeed)
+     - ``test_tables.py`` (ten and eleven banks fail, twelve succeed).
 
 Test path, storage and timing review
 ------------------------------------
