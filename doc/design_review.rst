@@ -184,7 +184,7 @@ Test path, storage and timing review
 
 A later review read the second-phase plan (test path, table storage, the
 split of the LLR input and the port timing) against the requirements and
-this specification.
+the specification.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +205,12 @@ this specification.
      - The first stage only splits beats into halves with their TUSER and
        arrival cycle. Steps are assembled and depunctured after binding,
        with the bound descriptor's rate.
-     - scenarios dec_rate_cycle and small_dec_rate_cycle (lost frames followed by frames of another rate, short frames back to back through every rate), and bist_faults, small_bist_faults and lanes1_bist_faults (lost descriptors in a PRBS loopback), all bit-exact against the model with constant latency
+     - Scenarios ``dec_rate_cycle`` and ``small_dec_rate_cycle`` (lost
+       frames followed by frames of another rate, short frames back to
+       back through every rate), and ``bist_faults``,
+       ``small_bist_faults`` and ``lanes1_bist_faults`` (lost descriptors
+       in a PRBS loopback), all bit-exact against the model with constant
+       latency.
    * - DR-14
      - A register slice at decoded out fixes a beat's wait before the beat
        is first offered, so after a long sink stall the marker is placed
@@ -216,7 +221,12 @@ this specification.
      - Register stages after the output FIFO count as FIFO entries, and
        the wait runs until the first offer. Information TREADY comes from
        a registered term for "the encoder can take a beat next cycle".
-     - scenarios dec_sink_stalls and small_dec_sink_stalls (sink stalls of 1, 10 and 100 cycles at many beat phases, some long enough to overflow), enc_nodesc_reset and small_enc_nodesc_reset (information offered with no descriptor and through a soft reset in a tail)
+     - Scenarios ``dec_sink_stalls`` and ``small_dec_sink_stalls`` (sink
+       stalls of 1, 10 and 100 cycles at many beat phases, some long
+       enough to overflow), tb_pfc_dout (overflow at the specified
+       occupancy), and ``enc_nodesc_reset`` and
+       ``small_enc_nodesc_reset`` (information offered with no descriptor
+       and through a soft reset in a tail).
    * - DR-15
      - A self-synchronizing PRBS checker stays locked over a dropped frame
        and charges its errors to the next good frame. At one lane it never
@@ -226,7 +236,11 @@ this specification.
        the tag. The checker loads the same state at every sof from the
        decoded tag, and a frame closed early counts as errored without bit
        errors for its missing steps.
-     - scenarios bist_faults, small_bist_faults and lanes1_bist_faults (lanes 32, 4 and 1): output FIFO overflow, lost descriptors and short frames in a PRBS loopback, with compared bits, bit errors and errored frames equal to the model's
+     - Scenarios ``bist_faults``, ``small_bist_faults`` and
+       ``lanes1_bist_faults`` (lanes 32, 4 and 1) with output FIFO
+       overflow, lost descriptors and short frames in a PRBS loopback. The
+       compared bits, bit errors and errored frames must equal the
+       model's.
    * - DR-16
      - A noise generator fixed at 64 samples per cycle is several times
        the cell budget of the 4-lane layout build, and mapping arrays to
@@ -234,7 +248,10 @@ this specification.
      - major
      - The generator makes 2L samples per cycle, and its synthesis
        estimate is part of the layout budget.
-     - make synth-layout with the cell count by unit; the noise generator is 35,980 of 166,067 cells at 4 lanes, and the build is over its 60,000-cell budget (see the synthesis note)
+     - ``make synth-layout``, cells by unit. DR-18 replaced the
+       60,000-cell check of the whole build with a limit per layout block,
+       and the noise generator's own cell aim is missed (see Noise
+       generator, section Limitations).
    * - DR-17
      - Each reader's table copy holds only its own fields, so host
        read-back of a TMASK word from the scheduler's copy returns zero,
@@ -243,7 +260,8 @@ this specification.
      - major
      - A full copy for the host is written beside the reader copies and
        serves every read-back.
-     - scenarios tables_traffic and small_tables_traffic (every word of both slots read back while both paths run), tb_pfc_tbl
+     - Scenarios ``tables_traffic`` and ``small_tables_traffic`` (every
+       word of both slots read back while both paths run), tb_pfc_tbl.
 
 Post-store depth
 ----------------
@@ -257,8 +275,8 @@ possible write of the newer bit. The argument is in the decoder note under
 Closure review
 --------------
 
-A last review read the closure plan (area, timing, layout and proofs)
-against the requirements, this specification and the RTL as built.
+A review read the closure plan (area, timing, layout and proofs) against
+the requirements, the specification and the RTL as built.
 
 .. list-table::
    :header-rows: 1
@@ -277,9 +295,10 @@ against the requirements, this specification and the RTL as built.
      - The layout build is placed and routed block by block at its own
        parameters, from one configuration and one SDC, as the requirements
        allow past 40,000 cells. No block may exceed 55,000 cells.
-     - ``make pnr`` (block tops in ``syn/pnr``), with the cells and the
-       routed figures by block in the synthesis note; not every block has
-       been routed
+     - ``make pnr`` with the block tops of ``syn/pnr``, and the cells of
+       every block after synthesis from ``make pnr PNR_STEP=synth``. Every
+       block has been routed clean at both corners, but not every block on
+       the final RTL (see Synthesis and timing, section Layout results).
    * - DR-19
      - The LLR-input loop is cut with candidates chosen by the registered
        consume count alone. Two halves can be a running rate-1/2 frame
@@ -288,18 +307,16 @@ against the requirements, this specification and the RTL as built.
        must close short in the first case and the idle input must bind in
        the second, which a count cannot tell apart.
      - critical
-     - Planned: the frame state that decides a close or a bind is
-       registered with the candidate outcomes, and each half carries its
-       distance to the next frame start, so a drop run is one lookup. Built
-       so far: the beat control words sit in the buffer RAM, and the drop
-       runs, lost-descriptor lookups and overrun outcomes are worked out
-       for every consume count in advance and only selected, which leaves a
-       shorter loop that still closes in one cycle (see the synthesis note).
-       No candidate is chosen by the count alone.
-     - scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
+     - The beat control words sit in the buffer RAM. The drop runs,
+       lost-descriptor lookups and overrun outcomes are worked out on the
+       registered window for every consume count and only selected, so no
+       candidate is chosen by the count alone. A drop run is a lookup of
+       one-hot frame starts rather than the per-half distance of the plan.
+       The loop that remains still closes in one cycle.
+     - Scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
        tb_pfc_rmrx on 64 seeds (``consume_two``, ``consume_two_jitter``),
-       and ``pfc_syn_rmrx`` at the layout configuration and at 32 lanes,
-       whose slack is given run by run in the synthesis note
+       and ``syn/synth.sh pfc_syn_rmrx`` at the layout configuration and
+       at 32 lanes.
    * - DR-20
      - A forwarding register on the DM store returns v(t)'s message where
        check t needs v(t-M) when M equals m_max. A line ring that reads one
@@ -309,9 +326,9 @@ against the requirements, this specification and the RTL as built.
        write only for M = 1 or m_max + 1. A line ring keeps its depth and
        adds one register stage. The wrappers return X on a read of the
        word written at the same edge.
-     - scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
+     - Scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
        ``lanes1_dec_mmax_chain`` and ``m64_dec_mmax_chain`` (M = m_max at
-       every CI build), tb_pfc_ram
+       every CI build), tb_pfc_ram.
    * - DR-21
      - A bank proof of a later processor with a free control word assumes
        away the path it must cover, because that word comes from the
@@ -320,11 +337,11 @@ against the requirements, this specification and the RTL as built.
      - On pfc_dproc alone, the controller's guarantee is assumed of a
        valid input word and asserted of the output word, which with the
        controller-to-processor-0 proof covers the chain by induction.
-     - ``formal-dproc`` of ``make formal`` (k-induction, unbounded, at
-       lanes 1 and m_max 16) with ``formal-banks`` from the controller
-       into processor 0, and the same guarantee as the ``a_in_guarantee``
-       and ``a_out_guarantee`` assertions of pfc_dproc in every decoder
-       simulation
+     - ``formal-dproc`` (k-induction, unbounded, at lanes 1 and m_max 16)
+       with ``formal-banks`` from the controller into processor 0. The
+       same guarantee is checked by the ``a_in_guarantee`` and
+       ``a_out_guarantee`` assertions of pfc_dproc in every decoder
+       simulation.
    * - DR-22
      - Smaller queue depths in the layout build push the output FIFO below
        the 512-bit macro threshold, so it costs about 850 cells more in
@@ -332,7 +349,7 @@ against the requirements, this specification and the RTL as built.
      - minor
      - Only queues already in flops may be made smaller. No depth was
        changed.
-     - ``make pnr PNR_STEP=synth`` cell counts by block
+     - ``make pnr PNR_STEP=synth``, cells by block.
 
 LLR-input rebuild review
 ------------------------
