@@ -355,11 +355,12 @@ LLR-input rebuild review
 ------------------------
 
 A review read the plan to rebuild the LLR input around control records and
-LLRs read by index, against the requirements, this specification and the
+LLRs read by index, against the requirements, the specification and the
 LLR input as built. The half store, the registered look-aheads and the
-registered end predicates are built. The frame-start queue with its jumps
-is not, so DR-23 and DR-24 describe faults of a part that does not exist
-yet, and their tests run against the window design that remains.
+registered end predicates were built as planned. The frame-start queue of
+the plan was not. Frame starts stay in the window with their tags, and
+those of the beats in the buffer RAM are kept per RAM word
+(``pfc_rmrx_fsq``), so the fixes of DR-23 to DR-25 are given as built.
 
 .. list-table::
    :header-rows: 1
@@ -390,9 +391,10 @@ yet, and their tests run against the window design that remains.
        because tags follow the queue order. A lost take that only the
        frame start behind a stale run reveals still waits for that frame
        start in the window and can cost the slot.
-     - tb_pfc_rmrx (``stale_lost_*`` and ``bind_stale_packed`` pass;
-       ``stale_bursts_packed`` and ``stale_bursts_jitter`` fail on some
-       seeds and are listed as known issues)
+     - tb_pfc_rmrx (``stale_lost_*``, ``bind_stale_packed``,
+       ``stale_bursts_packed`` and ``stale_bursts_jitter``), and scenarios
+       ``small_dec_stale_lost``, ``small_dec_stale_burst`` and their
+       ``lanes1_`` versions, checked on slot, wait and UNDERRUN.
    * - DR-24
      - A small frame-start queue. One-step frames at rate 2/3 can be a
        single half, two can arrive in a beat, and about 40 frame starts
@@ -402,18 +404,19 @@ yet, and their tests run against the window design that remains.
      - The frame starts are kept per word of the buffer RAM, two per word,
        so none can be lost. Frame starts in the window ride with their
        halves.
-     - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``), binds
-       and DEC_LOST checked against the model
+     - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``) and
+       scenarios ``small_dec_half_frames`` and ``lanes1_dec_half_frames``,
+       with binds and DEC_LOST checked against the model.
    * - DR-25
      - A 40-bit control record with tag, arrival and compare bits in a
        16-entry window takes well over 10,000 cells at 4 lanes once the
        decision, binding and issue logic are added.
      - major
      - Arrival and marker moved beside the LLRs into the half store and
-       are read by index. The tag still rides in the window until the
-       frame-start queue is built.
+       are read by index. The tag still rides in the window, because the
+       frame-start queue was not built.
      - ``syn/synth.sh pfc_syn_rmrx`` at the layout configuration, with
-       cells by submodule (22,138 cells, the aim of 10,000 not met)
+       cells by submodule. The aim of 10,000 cells is missed.
    * - DR-26
      - An overrun decided on the occupancy registered before this cycle's
        release drops a beat that arrives while the step in the slot before
@@ -423,10 +426,11 @@ yet, and their tests run against the window design that remains.
        keeps the beat only when this cycle's consume reaches the end of
        its oldest beat (window entry 0 or 1), so the capacity is
        unchanged and the drop reaches no input of the window shift.
-     - tb_pfc_rmrx (``capacity_paced``, ``capacity_packed``), which fail
-       unless a beat is kept at the capacity edge, and ``capacity_limit``,
-       where a frame behind one lost descriptor fewer than the buffer depth
-       keeps every beat and one more drops exactly one
+     - tb_pfc_rmrx with ``capacity_paced`` and ``capacity_packed``, which
+       fail unless a beat is kept at the capacity edge, and
+       ``capacity_limit``, where a frame behind one lost descriptor fewer
+       than the buffer depth keeps every beat and one more drops exactly
+       one.
    * - DR-27
      - Need-v registered only for the bound frame's next two steps and the
        head's first step. Whether the first step of a two-step rate-2/3
@@ -438,10 +442,9 @@ yet, and their tests run against the window design that remains.
        and assertions check every copy against the table.
      - tb_pfc_rmrx (``two_steps_packed_*``, ``two_steps_paced_*``, and
        ``two_step_slots_packed_*`` and ``two_step_slots_paced_*`` with
-       every rate bound in both code slots), and the
-       cone check of ``make elab`` that no bit of the code parameters
-       (period and puncture patterns) reaches the consume count, the next
-       window or the takes
+       every rate bound in both code slots). The cone check of ``make
+       elab`` shows that no bit of the code parameters reaches the consume
+       count, the next window or the takes.
 
 Release review of the LLR input
 -------------------------------
