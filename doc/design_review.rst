@@ -451,10 +451,16 @@ Release review of the LLR input
 
 A review read the plan for the last LLR-input changes before release (the
 count window at a decoder soft reset, pinned comparison slots, stale runs,
-tag order and the split of the decoder core for layout). It also checked
-and held three points: the lookahead on the arrival-stage beat is in time
-for a lost take in slot c, OVERRUN at a take lies inside the window, and a
-second soft reset shortly after the first opens no new case.
+tag order and the split of the decoder core for layout). It checked and
+held these points:
+
+- The lookahead on the arrival-stage beat is in time for a lost take in
+  slot c.
+- OVERRUN at a take lies inside the count window.
+- A second soft reset shortly after the first opens no new case.
+- The processor links are registered on the sending side.
+
+Its findings are below.
 
 .. list-table::
    :header-rows: 1
@@ -473,12 +479,13 @@ second soft reset shortly after the first opens no new case.
        Comparing at c drops F for want of a descriptor, and comparing in
        the slot before F's first step binds F to D.
      - major
-     - Every comparison has a slot of its own. The first runs in
-       max(c, t + 1) with t the slot of the last take, the next ones in
-       consecutive slots, and the result takes effect in the next slot. A
-       pushed descriptor takes part from the comparison of slot e + 4.
-     - tb_pfc_rmrx and a top scenario with the push at every edge from
-       c - 2 to c + 10 against a held backlog, checked by the model
+     - Every comparison of a frame start has a slot of its own, and a
+       pushed descriptor has a first comparison slot. The specification
+       states both, in "Binding LLR frames" and "Step slots".
+     - tb_pfc_rmrx (``pinned_push``, with the push at every edge from
+       c - 6 to c + 10 against a held backlog) and scenarios
+       ``small_dec_push_edge`` and ``lanes1_dec_push_edge`` (edges c - 4
+       to c + 10), checked by the model.
    * - DR-29
      - A count window equal to the pipeline depth. Six lost descriptors
        are queued and frame F, which has none, reaches an idle input at
@@ -487,12 +494,15 @@ second soft reset shortly after the first opens no new case.
        has flushed.
      - major
      - The window W covers the input's whole lag from the discard that
-       the rule gives, lost takes included, and the specification states
-       it once.
-     - top scenario with a decoder soft reset at every offset up to W + 2
-       after a frame start with no descriptor, behind 1, 4 and
-       dec_desc_depth lost descriptors, with counts between the model's
-       bounds inside the window and exact outside it
+       the rule gives, lost takes included. The specification states it
+       once, in "Interrupts and counters".
+     - Scenarios ``small_dec_nodesc_window`` and
+       ``lanes1_dec_nodesc_window``, with a decoder soft reset at every
+       offset from 0 to n + W + 4 cycles after a frame start with no
+       descriptor behind n = 1, 4 and dec_desc_depth lost descriptors. Counts must
+       lie between the model's bounds inside the window and be exact
+       outside it. tb_pfc_rmrx checks every count against the window in
+       every scenario (``soft_reset`` and ``count_lag`` aim at it).
    * - DR-30
      - An encoder soft reset worded as for the decoder. Coded beat b ends
        frame P in half 0 and holds all of a one-half frame Q in half 1, P
@@ -503,8 +513,10 @@ second soft reset shortly after the first opens no new case.
      - The encoder rule is stated by completion cycle. A record that
        completes in the reset's first cycle or earlier is kept, so Q is
        aborted.
-     - top scenario with the reset at b, b+1 and b+2 for that beat,
-       records checked by the model
+     - tb_pfc_rmtx (``two_ends_case``, resets first read at b, b + 1 and
+       b + 2), and scenarios ``small_enc_srst_two_ends`` and
+       ``lanes1_enc_srst_two_ends`` (b - 3 to b + 4), with the records
+       checked by the model.
    * - DR-31
      - Tags that do not increase. The queue holds Y = 100 then Z = 50,
        and the buffer holds frames P (100), S (40) and G (50) during a
@@ -514,8 +526,10 @@ second soft reset shortly after the first opens no new case.
      - minor
      - pfc_sched refuses a decoder push whose tag is not 1 to 32767 ahead
        of the previous accepted one, and counts it in DESC_REFUSED.
-     - tb_pfc_sched and a top test with refused out-of-order pushes and
-       the traffic behind them, checked by the model
+     - tb_pfc_sched, the top-level tests ``small_tag_order`` and
+       ``lanes1_tag_order``, and scenarios ``small_dec_tag_order`` and
+       ``lanes1_dec_tag_order`` with refused out-of-order pushes and the
+       traffic behind them, checked by the model.
    * - DR-32
      - The processor link between split layout blocks. The DM-store read
        address runs from a processor's input link straight to a macro
@@ -526,6 +540,6 @@ second soft reset shortly after the first opens no new case.
      - minor
      - If the decoder core is split for layout, the link is timed across
        the two routed blocks.
-     - ``make pnr BLOCK=pfc_dproc`` and ``make pnr BLOCK=pfc_dec_head``,
-       and ``make pnr-link``, which times both routed blocks together
-       with their parasitics
+     - ``make pnr BLOCK=pfc_dproc``, ``make pnr BLOCK=pfc_dec_head`` and
+       ``make pnr-link``, which times both routed blocks together with
+       their parasitics.
