@@ -269,8 +269,9 @@ Post-store depth
 The first review disagreed on the number of post-store banks per edge
 class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
 because a bit two windows back is read three cycles before the first
-possible write of the newer bit. The argument is in the decoder note under
-"Post store steering".
+possible write of the newer bit. Decoder core, section "Post store
+steering", gives the argument, and the post-store bank assertions of
+``formal-banks`` check it.
 
 Closure review
 --------------
