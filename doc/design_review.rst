@@ -10,8 +10,8 @@ names the test or run that covers it.
 
 Scenarios, top-level tests, unit testbenches and the Python checks named
 below run in ``make test``, and the proofs in ``make formal``, which CI
-runs. Every other run names its own target, and those targets run outside
-CI.
+runs. Every other run is named by its make target or script, and none of
+those runs in CI.
 
 First review
 ------------
