@@ -139,43 +139,12 @@ pfc_rmrx to pfc_dec_core and pfc_time
   taken one cycle later from a registered copy of the window flags and the
   dropped ranges, because the ranges settle late in the cycle.
 
-  Because a step is decided three cycles after its slot, a decoder soft
-  reset can find beats in the window, the buffer RAM or the arrival stages
-  that were already dropped for want of a descriptor. A beat counts when
-  every step ahead of it has a slot before the reset. In the first cycle
-  of the reset we capture the window as the last decision left it, the
-  flags of the arrival stages and the frame-start flags that pfc_rmrx_buf
-  keeps in flops beside the buffer RAM. The walk is too deep for one
-  cycle, so it takes four halves a cycle from this copy, and the beats
-  found in each cycle join the owed NO_DESC beats in the next one. We walk
-  the steps ahead and give each the earliest slot that the slot rule
-  allows, so no more than two steps can lie ahead of a counted beat:
-
-  - the bound frame ends at its eof or after its last expected step, which
-    pfc_rmrx_step flags when one, two or three steps are left
-  - a third step always falls in the reset, but a cut or eof in its u half
-    ends the frame before it when that step needs its v half, so the need-v
-    bits of three steps are kept for the bound frame and for each descriptor
-  - a frame bound in the walk whose cut or eof comes in the u half of its
-    first step takes a slot of its own, as if that half completed a step
-    but with no allowance, and the beats behind it wait for that slot
-  - a frame start with the tag of the head binds and adds its own steps,
-    with the need-v bits of that descriptor, and its first step starts a
-    run when the descriptor is fresh or the chain broke ahead of it, either
-    in the walk or before the reset (a short frame or a lost descriptor),
-    which pfc_rmrx_step flags as this cycle's decision leaves it
-  - a frame start that may meet any other descriptor stops the walk
-  - the stored beats count up to the first frame start or cut among them,
-    which also stops the walk
-
-  A soft reset can start again while the walk of the last one runs. It
-  then comes at most five cycles after that one, so it finds no more than
-  the two beats taken since, at the window head and in the arrival stages.
-  We append their halves behind the running walk, which has at most two
-  chunks left by then, and the walk takes up their own starting state when
-  it reaches them. Both walks are therefore counted whole, and assertions
-  check that the appended halves neither land on halves still to be walked
-  nor come after the walk ends.
+  A decoder soft reset flushes every beat in the window, the buffer RAM
+  and the arrival stages, and no beat is decided while it lasts. NO_DESC
+  and OVERRUN count a beat in the cycle in which the input discards it, so
+  a flushed beat counts nowhere. The count window W of the specification
+  covers the beats that the input had not yet discarded when the reset
+  started.
 
   A half that came through the bypass in the last cycle carries a flag,
   which replaces the slot-age compare of a run start. The window is
@@ -222,9 +191,7 @@ pfc_rmrx to pfc_dec_core and pfc_time
   no such half is left, or it is consumed in the same cycle, they are freed
   and counted at once. A drop whose last accepted beat was skipped sets its
   cut on the carrying half. With no carrying half the skip waits while a
-  full buffer decides a beat, so that every cut has a half. The NO_DESC
-  walk of a soft reset does not count skipped beats whose carrying half is
-  still in the window.
+  full buffer decides a beat, so that every cut has a half.
 
   The overrun decision is kept off the loop. The buffer never holds more
   than ``llr_buf_depth`` beats, so a beat that finds it full is kept only
@@ -236,14 +203,6 @@ pfc_rmrx to pfc_dec_core and pfc_time
   before its decision and counted only if it is kept, and the cut of a
   drop is set after the shift on the entry marked as the last half of the
   last kept beat.
-
-  A soft reset still decides the two beats in the arrival stages, which
-  were taken before it, for OVERRUN only. The older beat is decided in the
-  first cycle of the reset as usual. The younger one is decided in the
-  next cycle from registered copies of the held count and window count,
-  and its consume is taken as the next step of the bound frame, with
-  ``bound_need_v`` for its v half, because the step logic is then already
-  reset. Any other frame state at the head counts the beat as dropped.
 
 pfc_dec_core to pfc_dout
   ``out_valid``, ``out_hard_u``, ``out_hard_v`` and ``out_bank_conflict``,
