@@ -119,7 +119,8 @@ step index. D0 variable-to-check
 messages need no store, because check t takes them from its own input link.
 
 The platform does not define a read of the word written at the same edge
-(see ``doc/synthesis.rst``), so no store of the processor issues one. When
+(see Synthesis and timing, section Read during write), so no store of the
+processor issues one. When
 M equals m_max the DM read of check t and the write of v(t) name the same
 word. The read is therefore issued from the input link, a cycle before the
 step's own write, and its word waits a cycle in a register. The write in
@@ -259,8 +260,8 @@ formal-banks`` 1 minute 2 seconds and ``make formal-deep`` 50 minutes. A
 whole ``make formal JOBS=2``, the queue proofs included, took 1 minute 10
 seconds at 21329f7.
 
-We checked that the proofs are not vacuous with faults applied to copies.
-Without the drop rule in ``pfc_dctl``, and with post-store steering that
+We checked that the proofs are not vacuous by running sby on edited copies
+of the RTL, outside any make target. Without the drop rule in ``pfc_dctl``, and with post-store steering that
 ignores the bank being read, the ``make formal-banks`` task fails with a
 counterexample. With the input assumption cut to one access enable, the
 processor proof fails on a pre-store bank at step 3. With the output link
