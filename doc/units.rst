@@ -81,8 +81,8 @@ pfc_sched_dec to pfc_rmrx
   its length modulo T), all driven from registers in pfc_desc_q.
   ``dec_head_bind`` takes the head for the frame now starting, and
   ``dec_head_lost`` completes it as lost. Either makes the entry behind it
-  the head in the next cycle. pfc_rmrx builds each step's ``ctx_t`` with
-  the shared counter ``pfc_step_ctx``.
+  the head in the next cycle. pfc_rmrx builds each step's ``ctx_t`` in its
+  own step decision, and only the encoder path uses ``pfc_step_ctx``.
 
 pfc_rmrx to pfc_dec_core and pfc_time
   ``llr_step_t`` with ``valid`` and no ready, D_RX - 1 cycles after a step's
