@@ -82,7 +82,8 @@ pfc_sched_dec to pfc_rmrx
   ``dec_head_bind`` takes the head for the frame now starting, and
   ``dec_head_lost`` completes it as lost. Either makes the entry behind it
   the head in the next cycle. pfc_rmrx builds each step's ``ctx_t`` in its
-  own step decision, and only the encoder path uses ``pfc_step_ctx``.
+  step decision (pfc_rmrx_step), and only the encoder path uses
+  ``pfc_step_ctx``.
 
 pfc_rmrx to pfc_dec_core and pfc_time
   ``llr_step_t`` with ``valid`` and no ready, D_RX - 1 cycles after a step's
