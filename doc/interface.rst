@@ -15,20 +15,20 @@ Build parameters
 
 One configuration struct (``pfc_cfg_t`` in ``pfc_pkg``) sets the build.
 
-=================  =======  ======  ==========================================
-Field              Default  Layout  Meaning
-=================  =======  ======  ==========================================
-``lanes``          32       4       lockstep lanes (1 to 32)
-``num_proc``       12       2       decoder processors (1 to 12)
-``m_max``          128      32      largest code memory, a power of two
-``t_max``          64       16      largest period, min(64, m_max/2)
-``n_pre_banks``    12       12      pre-store banks per processor
-``enc_desc_depth`` 8        8       encoder descriptor queue entries
-``dec_desc_depth`` 8        8       decoder descriptor queue entries
-``cmpl_depth``     16       16      completion entries per path
-``llr_buf_depth``  16       16      LLR input buffer, in beats
-``out_fifo_depth`` 64       64      decoded output FIFO, in steps
-=================  =======  ======  ==========================================
+==================  =======  ======  ==========================================
+Field               Default  Layout  Meaning
+==================  =======  ======  ==========================================
+``lanes``           32       4       lockstep lanes (1 to 32)
+``num_proc``        12       2       decoder processors (1 to 12)
+``m_max``           128      32      largest code memory, a power of two
+``t_max``           64       16      largest period, min(64, m_max/2)
+``n_pre_banks``     12       12      pre-store banks per processor
+``enc_desc_depth``  8        8       encoder descriptor queue entries
+``dec_desc_depth``  8        8       decoder descriptor queue entries
+``cmpl_depth``      16       16      completion entries per path
+``llr_buf_depth``   16       16      LLR input buffer, in beats
+``out_fifo_depth``  64       64      decoded output FIFO, in steps
+==================  =======  ======  ==========================================
 
 We write L for ``lanes``, and a half is L bits (or L LLRs) of a packed beat.
 
@@ -187,30 +187,30 @@ Ports
 One clock and one active-low asynchronous reset. All streams are AXI4-Stream
 and transfer on TVALID and TREADY high at a rising edge.
 
-========================  ======  ===========  ================================
-Port                      Dir     Width        Notes
-========================  ======  ===========  ================================
-``clk``                   in      1            333 MHz in the reference flow
-``rst_n``                 in      1            asynchronous assert, synchronous release outside
-``s_axil_*``              in/out  32-bit data  AXI4-Lite slave, 16-bit address
-``irq``                   out     1            OR of IRQ_STATUS AND IRQ_ENABLE
-``s_info_tdata``          in      L            one information step
-``s_info_tuser``          in      1            marker
-``s_info_tlast``          in      1            last information step of a frame
-``s_info_tvalid/tready``  in/out  1            backpressured
-``m_coded_tdata``         out     2L           two halves, half 0 in the low bits
-``m_coded_tuser``         out     39           packed-stream TUSER
-``m_coded_tlast``         out     1            beat holds a frame's last bit
-``m_coded_tvalid/tready`` out/in  1            backpressure from the modem
-``s_llr_tdata``           in      2L x 6       LLR j in bits [6j+5:6j]
-``s_llr_tuser``           in      39           packed-stream TUSER
-``s_llr_tlast``           in      1            beat holds a frame's last LLR
-``s_llr_tvalid``          in      1            no TREADY; the radio cannot stall
-``m_dec_tdata``           out     L            one decoded step
-``m_dec_tuser``           out     31           decoded-stream TUSER
-``m_dec_tlast``           out     1            last beat of a frame
-``m_dec_tvalid/tready``   out/in  1            from the output FIFO
-========================  ======  ===========  ================================
+=========================  ======  ===========  ================================
+Port                       Dir     Width        Notes
+=========================  ======  ===========  ================================
+``clk``                    in      1            333 MHz in the reference flow
+``rst_n``                  in      1            asynchronous assert, synchronous release outside
+``s_axil_*``               in/out  32-bit data  AXI4-Lite slave, 16-bit address
+``irq``                    out     1            OR of IRQ_STATUS AND IRQ_ENABLE
+``s_info_tdata``           in      L            one information step
+``s_info_tuser``           in      1            marker
+``s_info_tlast``           in      1            last information step of a frame
+``s_info_tvalid/tready``   in/out  1            backpressured
+``m_coded_tdata``          out     2L           two halves, half 0 in the low bits
+``m_coded_tuser``          out     39           packed-stream TUSER
+``m_coded_tlast``          out     1            beat holds a frame's last bit
+``m_coded_tvalid/tready``  out/in  1            backpressure from the modem
+``s_llr_tdata``            in      2L x 6       LLR j in bits [6j+5:6j]
+``s_llr_tuser``            in      39           packed-stream TUSER
+``s_llr_tlast``            in      1            beat holds a frame's last LLR
+``s_llr_tvalid``           in      1            no TREADY; the radio cannot stall
+``m_dec_tdata``            out     L            one decoded step
+``m_dec_tuser``            out     31           decoded-stream TUSER
+``m_dec_tlast``            out     1            last beat of a frame
+``m_dec_tvalid/tready``    out/in  1            from the output FIFO
+=========================  ======  ===========  ================================
 
 AXI4-Lite signals are ``awaddr[15:0]``, ``awprot``, ``awvalid``,
 ``awready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``,
@@ -792,8 +792,10 @@ LLR buffer full        OVERRUN         beat dropped, frame ends short,
 LLRs with no           NO_DESC         beats dropped to the next frame start
 descriptor
 gap inside a chain     UNDERRUN        decoded with the slot rule
-short input frame      ENC_/DEC_SHORT  encoder fills, decoder ends early
-long input frame       ENC_/DEC_LONG   excess dropped
+short input frame      ENC_SHORT,      encoder fills, decoder ends early
+                       DEC_SHORT
+long input frame       ENC_LONG,       excess dropped
+                       DEC_LONG
 refused descriptor     DESC_REFUSED    SLVERR
 locked slot write      SLOT_LOCKED     SLVERR, tables unchanged
 bank conflict          BANK_CONFLICT   the higher-numbered access is dropped
