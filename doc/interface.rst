@@ -1021,13 +1021,13 @@ Each stream has a CRC-32 as in IEEE 802.3 (polynomial 0x04C11DB7, reflected
 input and output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), which is
 the value ``zlib.crc32`` gives. The signature covers the TDATA of every
 beat taken since the last clear (or reset) while CRC_EN was set, as one
-byte string in the order the beats were taken. A beat gives ceil(W/8) bytes
-where W is the TDATA width, with byte j = TDATA[8j+7:8j] and the bits above
-W in the last byte zero. TUSER and TLAST are not covered. A signature with
+byte string in the order the beats were taken. A beat gives ceil(B/8) bytes
+where B is the TDATA width, with byte j = TDATA[8j+7:8j] and the bits above
+B in the last byte zero. TUSER and TLAST are not covered. A signature with
 no beats reads 0x00000000.
 
 ==============  =================================  ========  ====  ====  ====
-Register        Beats taken                        W         L=1   L=4   L=32
+Register        Beats taken                        B         L=1   L=4   L=32
 ==============  =================================  ========  ====  ====  ====
 BIST_CRC_INFO   ``tx_info`` handshake              L         1     1     4
 BIST_CRC_CODED  ``tx_coded`` handshake             2L        1     1     8
