@@ -21,7 +21,7 @@ Connections
 
 pfc_regs to pfc_sched
   ``desc_push_valid``, ``desc_push_path`` (0 encoder, 1 decoder) and
-  ``desc_push`` (``desc_t``) for one cycle; ``desc_push_ok`` answers in the
+  ``desc_push`` (``desc_t``) for one cycle, and ``desc_push_ok`` answers in the
   same cycle. The scheduler refuses a push when the path is in soft reset,
   either queue of the path is full, the slot is not valid, an open chain
   names the other slot, the length is zero, or a decoder tag breaks the tag
