@@ -58,7 +58,8 @@ where the masks are random 32-bit constants of the generated package (64
 streams). The forced bit keeps every component above its forbidden range
 (below 2, 8 and 16), and it is a different bit in each component, so no two
 seeds give the same streams. Each stream starts at an unrelated point of
-the period, and the test checks that no two streams are correlated. The
+the period, and the SciPy test checks that no correlation between two
+streams reaches 0.05. The
 states have no reset. Instead the first clock edge after a reset loads seed
 0, so that no state flip-flop needs a set or reset pin.
 
