@@ -170,8 +170,9 @@ step.
 - A dropped read makes that CNU input 0 and the edge's result undelivered.
   A masked edge issues no read, and the mask rule applies to it instead.
 - A dropped write leaves its word unwritten. The check that later reads the
-  word takes whatever the word holds: the message of an earlier bit that
-  used the word, in this code or another, or the power-up contents. The
+  word takes whatever the word holds, which is the message of an earlier
+  bit that used the word (in this code or another) or the power-up
+  contents. The
   result is delivered under the usual rules. The decisions of the bits of
   that check, and through later processors those of their neighbours in
   the same chain, are therefore not defined. Steps whose checks never read

@@ -159,8 +159,9 @@ the output never leaves 16 bits and no saturation stage is needed.
 Widths
 ------
 
-Two targets set every width: each segment within one LSB (2^-11) of
-``norm.ppf``, and the sample variance within 1% of the programmed value.
+Two targets set every width. Each segment must lie within one LSB
+(2^-11) of ``norm.ppf``, and the sample variance within 1% of the
+programmed value.
 We took the smallest table widths that meet the first, and gave the scale
 stage a small share of the second.
 

@@ -232,7 +232,7 @@ pfc_bist at the stream ports
   configuration registers and gets the statistics from the snapshot
   registers in pfc_bist, which a read of BIST_STATUS loads.
 
-  The CRC folds a beat in three stages: the beat is registered, partial
+  The CRC folds a beat in three stages. The beat is registered, partial
   sums over 64-bit groups of the beat are registered, and their XOR is
   folded into the register through the constant 32 x 32 matrix of a
   zero beat. Only that last matrix sits in the feedback loop, so the
@@ -261,7 +261,7 @@ PARAM and PUNCT are kept in flops. The per-phase words sit in 1R1W RAMs
 behind ``pfc_ram_1r1w``, with one copy per read port (``pfc_tbl_copy``)
 and one full copy that serves only TBL_DATA (``pfc_tbl_host``). Every
 accepted table write goes to all copies in the same cycle. The RAMs have
-no write mask, so we keep one table word per RAM word: a reader copy has
+no write mask, so we keep one table word per RAM word. A reader copy has
 one RAM of 2 x t_max rows per word it holds (one per TMASK word and one
 per BANKMAP access), and the host copy is one RAM of 16 words per slot
 and phase. The shapes, in words x bits, are:
