@@ -86,8 +86,8 @@ pfc_sched_dec to pfc_rmrx
   ``pfc_step_ctx``.
 
 pfc_rmrx to pfc_dec_core and pfc_time
-  ``llr_step_t`` with ``valid`` and no ready, D_RX - 1 cycles after a step's
-  slot (D_RX counts the packing allowance). pfc_time delays the side
+  ``llr_step_t`` with ``valid`` and no ready, D_RX - P cycles after a step's
+  slot, where P is the packing allowance of "Step slots". pfc_time delays the side
   information (context, marker, wait and the frame flags) by the core's
   latency, so that it meets the decisions at pfc_dout. Inside pfc_rmrx,
   every accepted half gets a running half index, and pfc_rmrx_store keeps
