@@ -118,6 +118,16 @@ First review
      - A slot used by an open chain is locked.
      - Top-level test ``tables``, scenario ``regs_tables``.
 
+Post-store depth
+----------------
+
+The first review disagreed on the number of post-store banks per edge
+class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
+because a bit two windows back is read three cycles before the first
+possible write of the newer bit. Decoder core, section "Post store
+steering", gives the argument, and the post-store bank assertions of
+``formal-banks`` check it.
+
 Second review
 -------------
 
@@ -262,16 +272,6 @@ the specification.
        serves every read-back.
      - Scenarios ``tables_traffic`` and ``small_tables_traffic`` (every
        word of both slots read back while both paths run), tb_pfc_tbl.
-
-Post-store depth
-----------------
-
-The first review disagreed on the number of post-store banks per edge
-class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
-because a bit two windows back is read three cycles before the first
-possible write of the newer bit. Decoder core, section "Post store
-steering", gives the argument, and the post-store bank assertions of
-``formal-banks`` check it.
 
 Closure review
 --------------
