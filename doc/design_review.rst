@@ -325,8 +325,8 @@ the requirements, the specification and the RTL as built.
      - major
      - The DM store is read at the processor's input link, which meets its
        write only for M = 1 or m_max + 1. A line ring keeps its depth and
-       adds one register stage. The wrappers return X on a read of the
-       word written at the same edge.
+       adds one register stage. In simulation the wrappers return X on a
+       read of the word written at the same edge.
      - Scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
        ``lanes1_dec_mmax_chain`` and ``m64_dec_mmax_chain`` (M = m_max at
        every CI build), tb_pfc_ram.
