@@ -253,8 +253,8 @@ Make target         num_proc  Engine         Properties                      Res
 
 The induction depth of 26 covers the m_max + P_PROC = 22 cycles from the
 input link to the output link, so every output word in the induction trace
-entered within it. abc pdr did not finish the processor proof in ten
-minutes (frame 25, with the output guarantee still open), because it must
+entered within it. In a side run outside make, abc pdr did not finish
+the processor proof in ten minutes (frame 25, with the output guarantee still open), because it must
 learn the guarantee for every word of the line ring. ``make formal-dproc``
 took 2 minutes 7 seconds on a loaded eight-core machine, ``make
 formal-banks`` 1 minute 2 seconds and ``make formal-deep`` 50 minutes. A
