@@ -24,11 +24,11 @@ Parity-Check Convolutional Codes" (Brandon et al.), sections III and IV.
  AXI4-Lite <-> pfc_regs (registers, counters, table window, latency readout)
 ```
 
-The interface, registers, code tables, decoding rules, test path and latency
-are specified in `doc/interface.rst`. `doc/units.rst` gives the unit
-boundaries, `doc/decoder.rst` the decoder design, `doc/noise_generator.rst`
-the noise generator, `doc/synthesis.rst` the synthesis setup and figures, and
-`doc/design_review.rst` the review findings with the tests that cover them.
+The documents in `doc/` are the interface specification (interface,
+registers, code tables, decoding rules, test path and latency), Unit
+boundaries, Decoder core, Noise generator, Synthesis and timing (the
+synthesis setup and every run), Test plan, and Design review (the review
+findings with the tests that cover them).
 
 ## Building and testing
 
@@ -93,8 +93,8 @@ own top (`make pnr`), because the whole layout build is about three times
 what one routed run takes. The decoder core goes through as two blocks, its
 head (`pfc_dec_head`, with `pfc_dctl`) and one processor (`pfc_dproc`, which
 stands for both), and the processor links between them are timed across the
-two routed blocks together (`make pnr-link`). `doc/synthesis.rst` has the
-setup and every run.
+two routed blocks together (`make pnr-link`). Synthesis and timing, section
+Layout, has the setup and every run.
 
 ## Features
 
