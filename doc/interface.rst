@@ -512,6 +512,16 @@ in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
 whose step a soft reset flushes before that cycle is not counted.
 
+An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1,
+so the first read that returns it is one whose RVALID is first asserted at
+the edge that ends cycle c + 1. DEC_LOST counts in the cycle in which the
+lost record completes. CORRECTED and UNSAT add a decoder record's counts in
+the cycle in which it completes, and aborted and lost records add nothing.
+ENC_FRAMES and DEC_FRAMES, with ENC_DONE and DEC_DONE, count one record per
+cycle in completion order. Each record counts in the first cycle after its
+completion that no earlier record of its path has taken, so the records
+that a soft reset aborts together count in consecutive cycles.
+
 NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
 discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
@@ -679,7 +689,7 @@ runs in slot max(c - 1, t). A comparison that finds the head lost completes
 that descriptor in the next slot, and F's next comparison runs in that slot
 against the next descriptor. The comparison that finds a match or no
 descriptor is F's last. A take in slot s reaches the descriptor queue in
-cycle s + 3, and a lost record completes in cycle s + 4. A decoder soft
+cycle s + 3, and a lost record completes in cycle s + 3. A decoder soft
 reset whose first cycle is s + 3 or earlier cancels the take, and the
 descriptor is aborted with the others. DEC_LOST does not count a cancelled
 take. This adds four rules to the slot
@@ -776,7 +786,15 @@ aborts every other reserved record, even if its last beat was taken. When a
 beat taken at edge b ends two frames and ENC_SRST first reads 1 in cycle
 b + 1, the first frame completes and the second is aborted. A
 decoder record completes in the cycle after the output FIFO write of its
-frame's last step. A decoder soft reset aborts every record whose last step
+frame's last step. The record of a frame with no complete step, and of a
+frame whose end a close notice carries, completes in the cycle after that
+notice reaches the output FIFO write stage, which is the cycle in which a
+step of the notice's slot would complete it. Every aborted record of a
+path completes in the cycle in which the path's soft-reset bit first reads
+1. A record that completes in cycle c is complete in every view from cycle
+c + 1. If every earlier record of its path has been popped, its ready bit
+and record words show it and a pop takes it from that cycle on, and a
+table slot that it names is no longer held by it. A decoder soft reset aborts every record whose last step
 has not been written when DEC_SRST first reads 1, because no FIFO write
 takes place while DEC_SRST is 1. A record whose last step was written in
 the cycle before completes as usual, in the first cycle of the reset.
