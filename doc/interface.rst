@@ -164,7 +164,9 @@ Word index               Name        Fields
                                      [14:12] log2 W, [22:16] q
 =======================  ==========  =======================================
 
-Bits above the stored width of a field read as zero. Word 0x103 + 4 phi and
+A word reads back as it was written, with the bits above the stored width
+of each field at zero. The table RAM is not cleared by ``rst_n``, so a word
+that has not been written since power-up reads an undefined value. Word 0x103 + 4 phi and
 every index not listed is reserved: a write to it is refused with SLVERR.
 
 Pre-store bank map
