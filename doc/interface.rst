@@ -787,11 +787,16 @@ completes in the cycle in which ENC_SRST first reads 1 or earlier, and
 aborts every other reserved record, even if its last beat was taken. When a
 beat taken at edge b ends two frames and ENC_SRST first reads 1 in cycle
 b + 1, the first frame completes and the second is aborted. A
-decoder record completes in the cycle after the output FIFO write of its
-frame's last step. The record of a frame with no complete step, and of a
-frame whose end a close notice carries, completes in the cycle after that
-notice reaches the output FIFO write stage, which is the cycle in which a
-step of the notice's slot would complete it. Every aborted record of a
+decoder record completes in the cycle after the output FIFO write stage
+takes its frame's last step, whether the step is written or dropped. The
+end of a frame that none of its own steps carries comes as a close notice,
+either in a slot of its own or carried by the next frame's first step. A
+notice in a slot of its own, which is also how a frame with no complete
+step ends, completes the record in the cycle in which a step of that slot
+would complete it. A notice carried by a step of slot e completes it in the
+cycle in which a step of slot e - 1 would. The record never waits for a
+closing beat, which the write stage writes no later than the step or
+notice that ends the frame. Every aborted record of a
 path completes in the cycle in which the path's soft-reset bit first reads
 1. A record that completes in cycle c is complete in every view from cycle
 c + 1. If every earlier record of its path has been popped, its ready bit
