@@ -1584,7 +1584,8 @@ module tb_pfc_rmrx;
     DIR_BOTH_SLOTS,    // chains of two-step frames at every rate in both code slots
     DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
     DIR_PINNED_PUSH,   // a frame behind a held backlog and a lost descriptor, its own pushed late
-    DIR_COUNT_LAG      // beats with no descriptor held behind a late frame, then lost takes
+    DIR_COUNT_LAG,     // beats with no descriptor held behind a late frame, then lost takes
+    DIR_NODESC_PAIR    // a two-half frame with no descriptor waits out lost takes ahead of B
   } directed_e;
 
   // Edges of the push of D, relative to the beat of F's frame start
@@ -1596,7 +1597,9 @@ module tb_pfc_rmrx;
   int lag_tag  [$];
   int lag_steps[$];  // rate-1/2 steps, one beat each
 
-  task automatic insert_lag_frames();
+  // With lead set, the inserted frames take over the idle cycles that were
+  // put ahead of the frame start, so they arrive right before it.
+  task automatic insert_lag_frames(bit lead = 1'b0);
     half_t rest[$];
     rest = halves;
     halves.delete();
@@ -1604,7 +1607,13 @@ module tb_pfc_rmrx;
       if (rest[i].sof) begin
         foreach (lag_next[g]) begin
           if (rest[i].tag == lag_next[g]) begin
+            int first;
+            first = halves.size();
             push_frame_halves(lag_tag[g], 0, 0, lag_steps[g], FATE_NORMAL);
+            if (lead) begin
+              halves[first].pause = rest[i].pause;
+              rest[i].pause = 0;
+            end
           end
         end
       end
@@ -1677,6 +1686,26 @@ module tb_pfc_rmrx;
           lag_next.push_back(int'(frames[$].desc.tag));
           frames[first].pause = 4 * depth;
           frames[$].pause = 6 * depth;
+        end
+      end
+      DIR_NODESC_PAIR: begin
+        // N, one rate-1/2 step with no descriptor, comes from an idle input
+        // right ahead of B. Its tag lies past the lost descriptors queued
+        // ahead of B and behind B's own, so N waits at the window head while
+        // they are taken and is then dropped in the slot of B's comparison.
+        for (int group = 0; group < 24; group++) begin
+          int first;
+          first = frames.size();
+          for (int i = 0; i <= group % 4; i++) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(5), 1'b1, $urandom_range(1), FATE_LOST);
+          end
+          lag_tag.push_back(int'(16'(tag_next)));
+          lag_steps.push_back(1);
+          tag_next++;
+          add_frame($urandom_range(3), 1 + $urandom_range(6), $urandom_range(1), $urandom_range(1),
+                    FATE_NORMAL);
+          lag_next.push_back(int'(frames[$].desc.tag));
+          frames[first].pause = 4 * depth;
         end
       end
       DIR_STALE_LOST: begin
@@ -1887,6 +1916,7 @@ module tb_pfc_rmrx;
     endcase
     make_halves(0);
     if (kind == DIR_COUNT_LAG) insert_lag_frames();
+    if (kind == DIR_NODESC_PAIR) insert_lag_frames(1'b1);
     case (pacing)
       PACE_LINE: make_paced_beats(start);
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
@@ -1931,6 +1961,10 @@ module tb_pfc_rmrx;
       end
     end
     if (kind == DIR_BUFFER_LIMIT) check_capacity_limit(depth);
+    if (kind == DIR_NODESC_PAIR && exp_no_desc < 24) begin
+      error($sformatf(
+            "%0d beats with no descriptor, expected one for each of the 24 groups", exp_no_desc));
+    end
     if (kind == DIR_COUNT_LAG) begin
       int together;
       int most;
@@ -2293,6 +2327,10 @@ module tb_pfc_rmrx;
     run_directed("capacity_limit", DIR_BUFFER_LIMIT, 1'b1, PACE_LINE);
     run_directed("pinned_push", DIR_PINNED_PUSH, 1'b1, PACE_LINE);
     run_directed("count_lag", DIR_COUNT_LAG, 1'b1, PACE_PACKED);
+
+    // Two halves skipped ahead of a frame start that acts in the same cycle
+    run_directed("nodesc_pair_packed", DIR_NODESC_PAIR, 1'b1, PACE_PACKED);
+    run_directed("nodesc_pair_jitter", DIR_NODESC_PAIR, 1'b0, PACE_JITTER);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
