@@ -44,7 +44,7 @@ module pfc_tb_latency #(
   localparam int MAX_FRAMES = 64;
 
   // Descriptor binding
-  localparam longint OPEN_AFTER = 4;  // a push at edge e is compared from slot e + 4
+  localparam longint OPEN_AFTER = 3;  // a push at edge e is seen from the comparison of slot e + 3
   // A frame start is compared no later than the slot of its first step, and
   // lost descriptors can hold that slot back by one slot each.
   localparam longint COMPARE_LAG = IDLE_MIN + longint'(CFG.dec_desc_depth);
