@@ -98,7 +98,7 @@ module pfc_tb_latency #(
     bit known;  // bound, whatever slot its comparisons take
     bit unsure;  // bound or not depending on the slot of its comparisons
     bit walked;  // split with desc, the one descriptor it can bind
-    bit anchored;  // fresh and after IDLE_MIN idle cycles, or first after a reset
+    bit anchored;  // fresh and after IDLE_MIN idle cycles, or first step after a reset
     desc_rec_t desc;
     longint serial;  // key of the frame's markers in marked
     longint first_place;  // p(0) of the first complete step
@@ -445,7 +445,8 @@ module pfc_tb_latency #(
   // with the bound descriptor's puncture pattern and keeps the place p(i)
   // and the marker of every step.
   bit llr_in_frame;
-  bit llr_after_reset;  // no frame start since the last reset
+  bit llr_no_step;  // no step received since the last reset
+  bit llr_started;  // a frame start since the last reset
   int unsigned llr_step;
   int unsigned llr_half;
   longint last_llr_cycle;
@@ -456,17 +457,27 @@ module pfc_tb_latency #(
     return pattern[step%(int'(frame.desc.rate)+1)];
   endfunction
 
+  // Frames with no descriptor and frames with no complete step leave n alone,
+  // so the first step after a reset is placed at p + P behind any of them.
+  function automatic bit may_have_steps(llr_frame_t frame);
+    if (frame.unsure || (frame.known && frame.places != 0)) return 1'b1;
+    foreach (reached_end[i]) if (reached_end[i].serial == frame.serial) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic llr_reset();
     frames.delete();
     retired_serial = frame_serial;
-    llr_after_reset = 1'b1;
+    llr_no_step = 1'b1;
+    llr_started = 1'b0;
     llr_in_frame = 1'b0;
     last_llr_cycle = -IDLE_MIN - 1;
   endtask
 
   task automatic llr_cycle();
     if (dec_srst) begin
-      llr_after_reset = 1'b1;
+      llr_no_step = 1'b1;
+      llr_started = 1'b0;
       llr_in_frame = 1'b0;
       last_llr_cycle = -IDLE_MIN - 1;
     end else if (rx_llr_tvalid) begin
@@ -483,9 +494,10 @@ module pfc_tb_latency #(
           frame.markers = 0;
           frame_serial++;
           bind_frame(frame);
-          frame.anchored = frame.walked && (llr_after_reset ||
+          if (llr_started && may_have_steps(frames[$])) llr_no_step = 1'b0;
+          frame.anchored = frame.walked && (llr_no_step ||
               (frame.desc.fresh && h == 0 && cycle - last_llr_cycle > IDLE_MIN));
-          llr_after_reset = 1'b0;
+          llr_started = 1'b1;
           frames.push_back(frame);
           if (frames.size() > MAX_FRAMES) void'(frames.pop_front());
           llr_in_frame = 1'b1;
