@@ -62,6 +62,10 @@ module pfc_tb_latency #(
   localparam int unsigned RECORDS_KEPT = 64;
   localparam logic [15:0] TBL_ADDR_ADDR = 16'h300;
   localparam logic [15:0] TBL_DATA_ADDR = 16'h304;
+  localparam logic [15:0] TBL_PARAM = 16'h000;
+  localparam logic [15:0] TBL_PUNCT = 16'h001;
+  localparam logic [15:0] TBL_TAIL = 16'h102;
+  localparam logic [15:0] TBL_LAST_TAIL = TBL_TAIL + 16'(4 * (CFG.t_max - 1));
 
   typedef struct {
     int unsigned seq;  // order of acceptance
@@ -72,6 +76,7 @@ module pfc_tb_latency #(
     logic slot;
     bit fresh;
     bit term;
+    longint tail;  // tail steps, -1 when the tables were not seen
   } desc_rec_t;
 
   // First step of a frame after a decoded frame, checked once the records
@@ -135,8 +140,11 @@ module pfc_tb_latency #(
   logic [15:0] tbl_index;
   logic tbl_slot;
   logic [1:0][15:0] punct;
+  int unsigned period[2];  // 0 until PARAM is written after a reset
+  longint tail_steps[2][CFG.t_max];  // -1 until written after a reset
   int unsigned desc_count;
   bit last_term;  // previous accepted decoder descriptor was terminated
+  longint chain_steps;  // steps of the open chain before the next descriptor
 
   // DESCRIPTOR QUEUE
   // The decoder input takes descriptors off the head in push order, so the
@@ -178,6 +186,7 @@ module pfc_tb_latency #(
   int unsigned count_link_checked;
   int unsigned count_link_unread;  // a record not read before its pop, aborted or left
   int unsigned count_link_hidden;  // a frame with steps but no decoded beat between
+  int unsigned count_link_between;  // such frames placed from their own frame start
 
   // A write or read takes effect at the edge at which its BVALID or RVALID
   // is first asserted, so it is applied in that cycle, ahead of the beats.
@@ -189,6 +198,13 @@ module pfc_tb_latency #(
     logic [TAG_W-1:0] distance;
     distance = frame_tag - desc_tag;
     return int'(distance);
+  endfunction
+
+  // The phase runs on through a chain's continuous frames, so the tail of a
+  // terminated frame is looked up at the chain's step count, not its own.
+  function automatic longint tail_length(logic slot, longint steps);
+    if (period[slot] < 2 || period[slot] > CFG.t_max) return -1;
+    return tail_steps[slot][int'(steps%longint'(period[slot]))];
   endfunction
 
   task automatic queue_flush();
@@ -314,8 +330,11 @@ module pfc_tb_latency #(
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
-    dec_srst  = 1'b0;
+    dec_srst = 1'b0;
     last_term = 1'b1;
+    chain_steps = 0;
+    period = '{0, 0};
+    foreach (tail_steps[slot, phase]) tail_steps[slot][phase] = -1;
     queue_flush();
     head_seq = desc_count;
     head_read_w0 = 1'b0;
@@ -341,37 +360,54 @@ module pfc_tb_latency #(
   // One waiting check a cycle is settled. The last step of the decoded frame
   // is the one before, because lost frames and frames with no complete step
   // leave n unchanged. Each of them breaks the chain, and so does a short
-  // frame, so the next step starts a run.
+  // frame, so the next step starts a run. A frame between with steps but no
+  // decoded beat (dropped whole by an output overflow) is placed from its own
+  // frame start and record.
   task automatic settle_link();
     link_check_t pending;
     longint previous_step;
-    bit run_start;
+    bit broken;  // the chain broke before the next frame
     if (link_checks.size() == 0 || link_checks[0].seq > head_seq) return;
     pending = link_checks.pop_front();
     previous_step = 0;
-    run_start = pending.fresh;
+    broken = 1'b0;
     for (int unsigned seq = pending.before_seq; seq < pending.seq; seq++) begin
+      int index;
       if (!popped.exists(seq) || !popped[seq].readable) begin
         count_link_unread++;
         return;
       end
       if (seq == pending.before_seq) begin
         previous_step = pending.before_first + popped[seq].steps - 1;
-        if (popped[seq].status[STATUS_SHORT]) run_start = 1'b1;
       end else if (popped[seq].steps != 0) begin
-        count_link_hidden++;
-        return;
-      end else begin
-        run_start = 1'b1;
+        index = bound_frame(seq);
+        if (index < 0 || frames[index].places == 0) begin
+          count_link_hidden++;
+          return;
+        end
+        previous_step = run_slot(frames[index].desc.fresh || broken, frames[index].first_place,
+                                 previous_step) + popped[seq].steps - 1;
+        count_link_between++;
       end
+      broken = popped[seq].steps == 0 || popped[seq].status[STATUS_SHORT];
     end
     check_link <= 1'b1;
     link_beat_cycle <= pending.beat_cycle;
     link_got <= pending.got;
-    link_expected <= run_start && pending.first_place + P > previous_step + 1 ?
-        pending.first_place + P : previous_step + 1;
+    link_expected <= run_slot(pending.fresh || broken, pending.first_place, previous_step);
     count_link_checked++;
   endtask
+
+  function automatic longint run_slot(bit run_start, longint place, longint previous_step);
+    return run_start && place + P > previous_step + 1 ? place + P : previous_step + 1;
+  endfunction
+
+  function automatic int bound_frame(int unsigned seq);
+    foreach (frames[i]) begin
+      if (frames[i].known && !frames[i].unsure && frames[i].desc.seq == seq) return i;
+    end
+    return -1;
+  endfunction
 
   task automatic host_cycle();
     bit read_done;
@@ -406,7 +442,8 @@ module pfc_tb_latency #(
       if (okay && address == CTRL_ADDR) begin
         dec_srst = write[1];
         if (write[1]) begin
-          last_term = 1'b1;
+          last_term   = 1'b1;
+          chain_steps = 0;
           queue_flush();
           retired_serial = frame_serial;
         end
@@ -422,6 +459,9 @@ module pfc_tb_latency #(
         desc.slot = write[0];
         desc.fresh = last_term;
         desc.term = write[3];
+        if (desc.fresh) chain_steps = 0;
+        desc.tail = desc.term ? tail_length(desc.slot, chain_steps + longint'(desc.length)) : 0;
+        chain_steps += longint'(desc.length);
         open_descs.push_back(desc);
         desc_count++;
         last_term = write[3];
@@ -433,7 +473,10 @@ module pfc_tb_latency #(
         tbl_slot  = write[16];
       end
       if (address == TBL_DATA_ADDR && write[35:32] == 4'hF) begin
-        if (okay && tbl_index == 16'h001) punct[tbl_slot] = write[15:0];
+        if (okay && tbl_index == TBL_PARAM) period[tbl_slot] = int'(write[14:8]);
+        if (okay && tbl_index == TBL_PUNCT) punct[tbl_slot] = write[15:0];
+        if (okay && tbl_index >= TBL_TAIL && tbl_index <= TBL_LAST_TAIL && tbl_index[1:0] == 2'd2)
+          tail_steps[tbl_slot][(tbl_index-TBL_TAIL)/4] = longint'(write[8:0]);
         tbl_index = tbl_index + 1'b1;
       end
     end
@@ -546,6 +589,7 @@ module pfc_tb_latency #(
   bit prev_known;  // first nominal slot and descriptor of the frame before
   bit prev_complete;
   desc_rec_t prev_desc;
+  longint prev_serial;
   longint prev_first;
   longint prev_last;
 
@@ -553,6 +597,7 @@ module pfc_tb_latency #(
   logic check_step;
   logic check_anchor;
   logic check_chain;
+  logic check_placed;
   logic check_bound;
   logic check_order;
   logic check_marker;
@@ -568,6 +613,7 @@ module pfc_tb_latency #(
   int unsigned count_steps;
   int unsigned count_anchored_frames;
   int unsigned count_chained;
+  int unsigned count_placed;  // run starts placed past the frame before at its longest
   int unsigned count_bounded;  // saturated waits held against their step
   int unsigned count_closing;
   int unsigned count_unchecked;  // beats whose step has no known slot
@@ -603,11 +649,33 @@ module pfc_tb_latency #(
     return undecided ? -1 : found;
   endfunction
 
+  // A run start gets max(p + P, n + 1). With only stepless frames between,
+  // n + 1 lies at or below the first step of the frame before plus its length
+  // and full tail, even after an overrun cut that frame, so p + P at or past
+  // that bound places the start without a record. A continuous frame right
+  // behind lands on the bound whenever p + P equals it.
+  function automatic bit placed_after_previous(llr_frame_t frame, output longint expected);
+    longint bound;
+    expected = frame.first_place + P;
+    if (prev_desc.tail < 0 || frame.desc.seq <= prev_desc.seq) return 1'b0;
+    for (longint serial = prev_serial + 1; serial < frame.serial; serial++) begin
+      int index;
+      index = frame_index(serial);
+      if (index < 0 || may_have_steps(frames[index])) return 1'b0;
+    end
+    bound = prev_first + longint'(prev_desc.length) + prev_desc.tail;
+    if (frame.desc.fresh || frame.desc.seq != prev_desc.seq + 1) return expected >= bound;
+    return expected == bound;
+  endfunction
+
   task automatic end_frame(bit complete);
     prev_known = dec_open && dec_known && dec_first_known;
     prev_complete = complete && prev_known && dec_have_last &&
         dec_step + 1 == int'(frames[dec_frame].desc.length);
-    if (dec_known) prev_desc = frames[dec_frame].desc;
+    if (dec_known) begin
+      prev_desc   = frames[dec_frame].desc;
+      prev_serial = dec_serial;
+    end
     prev_first = dec_first;
     prev_last  = dec_last;
     dec_open   = 1'b0;
@@ -651,6 +719,8 @@ module pfc_tb_latency #(
     // First step of a frame
     if (sof) begin
       bit undecided;
+      bit placed;
+      longint placed_expected;
       if (dec_open) prev_known = 1'b0;
       dec_frame = find_frame(m_dec_tuser[30:15], cycle, undecided);
       dec_known = dec_frame >= 0;
@@ -662,6 +732,9 @@ module pfc_tb_latency #(
       dec_open = 1'b1;
       dec_step = 0;
       count_frames++;
+      placed = dec_known && prev_known && int'(frames[dec_frame].places) != 0 &&
+          placed_after_previous(frames[dec_frame], placed_expected);
+
       if (dec_have_last && !saturated) begin
         check_order <= 1'b1;
         order_floor <= dec_last + 1;
@@ -681,6 +754,11 @@ module pfc_tb_latency #(
             frames[dec_frame].first_place + P : prev_last + 1;
         if (!saturated) check_chain <= 1'b1;
         count_chained++;
+      end else if (placed) begin
+        have_expected = 1'b1;
+        expected = placed_expected;
+        if (!saturated) check_placed <= 1'b1;
+        count_placed++;
       end else if (dec_known && prev_known && !saturated && int'(frames[dec_frame].places) != 0 &&
                    frames[dec_frame].desc.seq > prev_desc.seq) begin
         link_check_t pending;
@@ -747,6 +825,7 @@ module pfc_tb_latency #(
       check_step    <= 1'b0;
       check_anchor  <= 1'b0;
       check_chain   <= 1'b0;
+      check_placed  <= 1'b0;
       check_link    <= 1'b0;
       check_bound   <= 1'b0;
       check_order   <= 1'b0;
@@ -756,6 +835,7 @@ module pfc_tb_latency #(
       check_step    <= 1'b0;
       check_anchor  <= 1'b0;
       check_chain   <= 1'b0;
+      check_placed  <= 1'b0;
       check_link    <= 1'b0;
       check_bound   <= 1'b0;
       check_order   <= 1'b0;
@@ -809,6 +889,15 @@ module pfc_tb_latency #(
         got_nominal,
         expected_nominal
     );
+  a_dec_placed_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) check_placed |-> got_nominal == expected_nominal)
+  else
+    $error(
+        "pfc_tb_latency: frame start of cycle %0d has nominal slot %0d, expected %0d past the longest frame before",
+        cycle - 1,
+        got_nominal,
+        expected_nominal
+    );
   a_dec_link_slot :
   assert property (@(posedge clk) disable iff (!rst_n) check_link |-> link_got == link_expected)
   else
@@ -855,10 +944,10 @@ module pfc_tb_latency #(
   final begin
     count_link_unread += link_checks.size();
     $display(
-        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot (%0d decoded frames whose frame start is not determined, %0d frame starts whose binding depends on the slot of their comparison)",
-        count_frames, count_anchored_frames, count_chained, count_link_checked, count_link_unread,
-        count_link_hidden, count_steps, count_bounded, count_markers, count_closing,
-        count_unchecked, count_unsure_frames, count_unsure_starts);
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d placed past the longest frame before, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between, %0d such frames placed from their own start), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot (%0d decoded frames whose frame start is not determined, %0d frame starts whose binding depends on the slot of their comparison)",
+        count_frames, count_anchored_frames, count_chained, count_placed, count_link_checked,
+        count_link_unread, count_link_hidden, count_link_between, count_steps, count_bounded,
+        count_markers, count_closing, count_unchecked, count_unsure_frames, count_unsure_starts);
   end
 
 endmodule
