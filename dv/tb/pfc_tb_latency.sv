@@ -163,6 +163,10 @@ module pfc_tb_latency #(
   int unsigned queue_base;  // sequence number of open_descs[0]
   bit heads[int unsigned];
   reached_end_t reached_end[$];  // frame starts that ran out of pushed descriptors
+  // With no take since the last reset, the comparisons of a frame start run
+  // from slot c - 1 on with no earlier take to hold them, so a descriptor
+  // pushed too late for its slot is missed for sure.
+  bit take_seen;
   int unsigned count_unsure_starts;
 
   // DECODER RECORDS
@@ -208,6 +212,7 @@ module pfc_tb_latency #(
   endfunction
 
   task automatic queue_flush();
+    take_seen = 1'b0;
     open_descs.delete();
     queue_base = desc_count;
     heads.delete();
@@ -236,12 +241,15 @@ module pfc_tb_latency #(
     bit have_outcome;
     bit agreed;
     bit at_end;
+    bit exact;
+    bit late;
     bit bound_seqs[int unsigned];
     int unsigned lowest;
     outcome = -1;
     have_outcome = 1'b0;
     agreed = 1'b1;
     at_end = 1'b0;
+    exact = !take_seen;
     while (reached_end.size() != 0 &&
            reached_end[0].first_cycle + COMPARE_LAG < cycle + OPEN_AFTER) begin
       void'(reached_end.pop_front());
@@ -261,12 +269,13 @@ module pfc_tb_latency #(
         end
         desc = open_descs[seq-queue_base];
         distance = tag_distance(frame.tag, desc.tag);
-        if (distance >= HALF_TAGS ||
-            desc.pushed + OPEN_AFTER > frame.first_cycle - 1 + longint'(k)) begin
+        late = desc.pushed + OPEN_AFTER > frame.first_cycle - 1 + longint'(k);
+        if (distance >= HALF_TAGS || late) begin
           merge_outcome(outcome, have_outcome, agreed, -1);
           next_heads[seq] = 1'b1;
         end
-        if (distance >= HALF_TAGS) break;
+        if (distance >= HALF_TAGS || (exact && late)) break;
+        take_seen = 1'b1;
         if (distance == 0) begin
           merge_outcome(outcome, have_outcome, agreed, longint'(seq));
           bound_seqs[seq]   = 1'b1;
@@ -285,7 +294,7 @@ module pfc_tb_latency #(
       frame.desc = open_descs[seq-queue_base];
     end
     if (frame.unsure) count_unsure_starts++;
-    if (at_end)
+    if (at_end && !exact)
       reached_end.push_back('{serial: frame.serial, tag: frame.tag,
                             first_cycle: frame.first_cycle});
     heads  = next_heads;
@@ -323,7 +332,10 @@ module pfc_tb_latency #(
       if (distance != 0) keep.push_back(reached_end[i]);
     end
     reached_end = keep;
-    if (taken) heads[desc.seq+1] = 1'b1;
+    if (taken) begin
+      heads[desc.seq+1] = 1'b1;
+      take_seen = 1'b1;
+    end
   endtask
 
   task automatic host_reset();
