@@ -166,8 +166,18 @@ module pfc_tb_latency #(
   // With no take since the last reset, the comparisons of a frame start run
   // from slot c - 1 on with no earlier take to hold them, so a descriptor
   // pushed too late for its slot is missed for sure.
-  bit take_seen;
+  localparam longint NO_TAKE = -2;
+  localparam longint TAKE_UNKNOWN = -1;
+  longint take_serial;  // frame start whose bind is the last take, or one of the two above
+  desc_rec_t pushed_descs[int unsigned];  // by sequence number, the last RECORDS_KEPT
   int unsigned count_unsure_starts;
+  int unsigned count_resolved_starts;
+
+  // The last frame start, while unsure, is walked again once the slot of the
+  // take before it is known from a decoded beat with no wait.
+  longint resolve_serial;
+  longint resolve_take;
+  bit resolve_heads[int unsigned];
 
   // DECODER RECORDS
   // An overrun can drop beats in a frame's tail without any mark at decoded
@@ -212,7 +222,8 @@ module pfc_tb_latency #(
   endfunction
 
   task automatic queue_flush();
-    take_seen = 1'b0;
+    take_serial = NO_TAKE;
+    resolve_serial = -1;
     open_descs.delete();
     queue_base = desc_count;
     heads.delete();
@@ -243,13 +254,18 @@ module pfc_tb_latency #(
     bit at_end;
     bit exact;
     bit late;
+    bit took;
     bit bound_seqs[int unsigned];
     int unsigned lowest;
     outcome = -1;
     have_outcome = 1'b0;
     agreed = 1'b1;
     at_end = 1'b0;
-    exact = !take_seen;
+    exact = take_serial == NO_TAKE;
+    took = 1'b0;
+    resolve_serial = frame.serial;
+    resolve_take = take_serial;
+    resolve_heads = heads;
     while (reached_end.size() != 0 &&
            reached_end[0].first_cycle + COMPARE_LAG < cycle + OPEN_AFTER) begin
       void'(reached_end.pop_front());
@@ -275,7 +291,7 @@ module pfc_tb_latency #(
           next_heads[seq] = 1'b1;
         end
         if (distance >= HALF_TAGS || (exact && late)) break;
-        take_seen = 1'b1;
+        took = 1'b1;
         if (distance == 0) begin
           merge_outcome(outcome, have_outcome, agreed, longint'(seq));
           bound_seqs[seq]   = 1'b1;
@@ -294,6 +310,7 @@ module pfc_tb_latency #(
       frame.desc = open_descs[seq-queue_base];
     end
     if (frame.unsure) count_unsure_starts++;
+    if (took) take_serial = frame.known ? frame.serial : TAKE_UNKNOWN;
     if (at_end && !exact)
       reached_end.push_back('{serial: frame.serial, tag: frame.tag,
                             first_cycle: frame.first_cycle});
@@ -323,6 +340,7 @@ module pfc_tb_latency #(
       distance = tag_distance(reached_end[i].tag, desc.tag);
       if (distance >= HALF_TAGS) continue;
       taken = 1'b1;
+      if (reached_end[i].serial != resolve_serial) resolve_serial = -1;
       index = frame_index(reached_end[i].serial);
       if (index >= 0 && !frames[index].unsure) begin
         frames[index].unsure = 1'b1;
@@ -334,8 +352,70 @@ module pfc_tb_latency #(
     reached_end = keep;
     if (taken) begin
       heads[desc.seq+1] = 1'b1;
-      take_seen = 1'b1;
+      take_serial = TAKE_UNKNOWN;
     end
+  endtask
+
+  // One head and a known first comparison slot give one outcome. A frame
+  // start that runs out of descriptors is settled only when a push from now
+  // on would come too late for its last comparison.
+  function automatic bit walk_from(logic [TAG_W-1:0] tag, int unsigned head, longint first_slot,
+                                   output longint outcome, output int unsigned next_head);
+    outcome   = -1;
+    next_head = head;
+    for (int unsigned k = 0;; k++) begin
+      int unsigned seq;
+      int unsigned distance;
+      seq = head + k;
+      next_head = seq;
+      if (seq >= desc_count) return cycle + 1 + OPEN_AFTER > first_slot + longint'(k);
+      if (!pushed_descs.exists(seq)) return 1'b0;
+      distance = tag_distance(tag, pushed_descs[seq].tag);
+      if (distance >= HALF_TAGS || pushed_descs[seq].pushed + OPEN_AFTER > first_slot + longint'(k))
+        return 1'b1;
+      if (distance == 0) begin
+        outcome   = longint'(seq);
+        next_head = seq + 1;
+        return 1'b1;
+      end
+    end
+  endfunction
+
+  // A beat with no wait left its slot at n, so the bind of its frame, the
+  // take before the last frame start, was made in slot n.
+  task automatic resolve_start(longint serial, longint slot);
+    int last;
+    int unsigned head;
+    int unsigned next_head;
+    longint outcome;
+    longint first_slot;
+    last = frames.size() - 1;
+    if (last < 0 || resolve_serial != frames[last].serial || resolve_take != serial ||
+        !frames[last].unsure || resolve_heads.size() != 1)
+      return;
+    void'(resolve_heads.first(head));
+    first_slot = slot > frames[last].first_cycle - 1 ? slot : frames[last].first_cycle - 1;
+    if (!walk_from(frames[last].tag, head, first_slot, outcome, next_head)) return;
+    if (next_head < queue_base) return;
+    if (outcome >= 0 && !(frames[last].walked && longint'(frames[last].desc.seq) == outcome))
+      return;
+
+    frames[last].unsure = 1'b0;
+    frames[last].known  = outcome >= 0;
+    heads.delete();
+    heads[next_head] = 1'b1;
+    foreach (reached_end[i]) begin
+      if (reached_end[i].serial == frames[last].serial) begin
+        reached_end.delete(i);
+        break;
+      end
+    end
+    if (outcome >= 0) take_serial = frames[last].serial;
+    else if (next_head != head) take_serial = TAKE_UNKNOWN;
+    else take_serial = resolve_take;
+    resolve_serial = -1;
+    count_unsure_starts--;
+    count_resolved_starts++;
   endtask
 
   task automatic host_reset();
@@ -475,6 +555,9 @@ module pfc_tb_latency #(
         desc.tail = desc.term ? tail_length(desc.slot, chain_steps + longint'(desc.length)) : 0;
         chain_steps += longint'(desc.length);
         open_descs.push_back(desc);
+        pushed_descs[desc.seq] = desc;
+        if (pushed_descs.exists(desc.seq - RECORDS_KEPT))
+          pushed_descs.delete(desc.seq - RECORDS_KEPT);
         desc_count++;
         last_term = write[3];
         late_push(desc);
@@ -740,6 +823,7 @@ module pfc_tb_latency #(
       if (dec_known) begin
         dec_serial = frames[dec_frame].serial;
         retired_serial = dec_serial + 1;
+        if (wait_cycles == 0) resolve_start(dec_serial, nominal);
       end
       dec_open = 1'b1;
       dec_step = 0;
@@ -956,10 +1040,11 @@ module pfc_tb_latency #(
   final begin
     count_link_unread += link_checks.size();
     $display(
-        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d placed past the longest frame before, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between, %0d such frames placed from their own start), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot (%0d decoded frames whose frame start is not determined, %0d frame starts whose binding depends on the slot of their comparison)",
+        "pfc_tb_latency: %0d frames, %0d anchored at their first step, %0d after a continuous frame, %0d placed past the longest frame before, %0d checked on the record of the frame before (%0d records not read, %0d with a frame of no decoded beat between, %0d such frames placed from their own start), %0d further steps one slot apart, %0d saturated waits bounded, %0d markers on their steps, %0d closing beats, %0d beats with no known slot (%0d decoded frames whose frame start is not determined, %0d frame starts whose binding depends on the slot of their comparison, %0d more settled once that slot was known)",
         count_frames, count_anchored_frames, count_chained, count_placed, count_link_checked,
         count_link_unread, count_link_hidden, count_link_between, count_steps, count_bounded,
-        count_markers, count_closing, count_unchecked, count_unsure_frames, count_unsure_starts);
+        count_markers, count_closing, count_unchecked, count_unsure_frames, count_unsure_starts,
+        count_resolved_starts);
   end
 
 endmodule
