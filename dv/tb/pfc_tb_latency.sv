@@ -164,8 +164,8 @@ module pfc_tb_latency #(
   bit heads[int unsigned];
   reached_end_t reached_end[$];  // frame starts that ran out of pushed descriptors
   // With no take since the last reset, the comparisons of a frame start run
-  // from slot c - 1 on with no earlier take to hold them, so a descriptor
-  // pushed too late for its slot is missed for sure.
+  // from slot c - 1 on with no earlier take to hold them ("Step slots"), so a
+  // descriptor pushed too late for its slot is missed for sure.
   localparam longint NO_TAKE = -2;
   localparam longint TAKE_UNKNOWN = -1;
   longint take_serial;  // frame start whose bind is the last take, or one of the two above
@@ -381,8 +381,9 @@ module pfc_tb_latency #(
     end
   endfunction
 
-  // A beat with no wait left its slot at n, so the bind of its frame, the
-  // take before the last frame start, was made in slot n.
+  // A beat with no wait had neither a late slot nor a FIFO wait ("Decoded
+  // out"), so the bind of its frame, the take before the last frame start,
+  // was made in slot n.
   task automatic resolve_start(longint serial, longint slot);
     int last;
     int unsigned head;
