@@ -594,27 +594,27 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-On the final RTL (0369167), ``make synth-layout`` gives 139,309 standard
-cells and 146 macros (30,618 um2) and meets 333 MHz at WC with +905.3 ps
-and no failing endpoint. The worst path runs from the window count of
-``pfc_rmrx_buf`` into an event counter of ``pfc_regs``. The hold slack at
-BC before clock tree synthesis is -2.3 ps, as in every earlier run. The
-flow's synthesis took 7 min 56 s on a shared machine with a 0.65 GB peak.
-At e2455ac the same target gave 133,521 cells and +994.5 ps, and at
-21329f7 132,040 cells and +842.9 ps. By kept module below ``u_top`` on the
-final RTL:
+On the release RTL (5312e72), ``make synth-layout`` gives 141,786
+standard cells and 146 macros (30,979 um2) and meets 333 MHz at WC with
++622.4 ps and no failing endpoint. The worst path runs from the window
+count of ``pfc_rmrx_buf`` to its finished-beat count. The hold slack at BC
+before clock tree synthesis is -2.3 ps, as in every earlier run. The flow's
+synthesis took 14 min 38 s beside two routing runs, with a 0.64 GB peak.
+At 0369167 the same target gave 139,309 cells and +905.3 ps, at e2455ac
+133,521 cells and +994.5 ps. By kept module below ``u_top`` on the release
+RTL:
 
 =====================  ===========  =======
 Unit                   Cells        Macros
 =====================  ===========  =======
-``pfc_dproc`` 0        20,058       61
-``pfc_dproc`` 1        20,593       61
-``pfc_gng``            23,787       0
-``pfc_rmrx``           25,292       3
-``pfc_sched``          20,566       2
+``pfc_dproc`` 0        19,983       61
+``pfc_dproc`` 1        20,463       61
+``pfc_gng``            23,711       0
+``pfc_rmrx``           28,648       3
+``pfc_sched``          20,640       2
 ``pfc_tbl``            4,137        16
-glue in ``pfc_top``    24,876       3
-total                  139,309      146
+glue in ``pfc_top``    24,204       3
+total                  141,786      146
 =====================  ===========  =======
 
 Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
@@ -1274,16 +1274,22 @@ beats, the 45 bursts of three back-to-back writes that set the decoder
 soft reset, release it and set it again, and the NO_DESC count read after
 each. The scenario expects no decoded beat.
 
-On the netlist of the final RTL (0369167), both checks pass, as they did
-on e2455ac. ``make gate-reset`` finds every control output known in all
-1,661 cycles after ``rst_n`` is released (666 s on a loaded machine), and LAT_DEC_PORT reads 94, which is L = 84
-at the layout build plus D_RX and D_OUT. ``s_axil_rdata`` has unknown bits
-in 402 cycles, which the check allows because it is a data output read
-only with RVALID. ``make gate-scenario`` runs ``small_dec_active`` to its
-end (2,670 cycles, no X) in 378 s, and the model checks its 266 coded
-beats, 218 decoded beats and their latencies. The LLR input now resets
-the control records its decision reads, which removed the X of the run
-below.
+On the netlist of the release RTL (built from 5312e72 with
+``make synth-layout``, 141,786 cells and 146 macros, +622.4 ps at WC after
+synthesis, 14 min 38 s under load), all three runs pass.
+``make gate-reset`` finds every control output known in all 1,661 cycles
+after ``rst_n`` is released (687 s on a loaded machine), and LAT_DEC_PORT
+reads 94, which is L = 84 at the layout build plus D_RX and D_OUT.
+``s_axil_rdata`` has unknown bits in 402 cycles, which the check allows
+because it is a data output read only with RVALID. ``make gate-scenario``
+runs ``small_dec_active`` to its end (2,670 cycles, no X) in 252 s, and the
+model checks its 266 coded beats, 218 decoded beats and their latencies.
+``make gate-scenario GATE_SCENARIO=small_dec_nodesc_open`` runs 20,375
+cycles in 4,013 s (about 5 cycles per second beside two routing runs) and
+the model checks its 21 LLR beats with no descriptor, the decoder soft
+resets right behind them and the 22 reads of the NO_DESC count. The RTL
+of the units has not changed since, so these are the figures of the
+release.
 
 On the netlist of 6cf154b (161,246 cells, 144 macros, built in 34 min 46 s
 under load), ``make gate-scenario`` builds in 226 s and fails after 504 s
