@@ -1307,13 +1307,9 @@ was not run on this netlist.
 Known issues
 ------------
 
-- The LLR input alone misses 333 MHz by 70.2 ps at the layout
-  configuration (``pfc_syn_rmrx``, from the ``dec_head_valid`` input
-  through the tag compares into the window count), and it is 22,138 cells
-  there against an aim of 10,000. No path fails inside the whole layout
-  build. There the head valid comes from a register of ``pfc_sched``,
-  while the unit alone takes it from an input with the SDC's 600 ps input
-  delay.
+- The LLR input alone is 29,821 cells at the layout configuration against
+  an aim of 10,000 (``syn/synth.sh pfc_syn_rmrx`` with the layout defines,
+  +162.8 ps on the release RTL). No more work is planned on this aim.
 - Post-synthesis slack on the paths of 70 to 100 cells through
   ``pfc_rmrx`` is good to a few hundred picoseconds only. The RTL on the
   descriptor-head path is the same at 1662876 and 629a6f4, yet its slack
