@@ -156,8 +156,8 @@ Layout, has the setup and every run.
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +622.4 ps after synthesis on the final RTL, 141,786 standard cells and 146 macros, `pfc_rmrx` 28,648 of them; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`; synthesis 6 min 42 s beside the CI run | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 and `pfc_sched` 20,324 at 21329f7, `pfc_rmrx` 28,567 at 6cf154b, before the LLR-input rebuild; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 at fa27f58 (whole, `pfc_dec_core` was 36,304 at e077faa) | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pfc_time`, `pfc_rmtx`, `pfc_tbl`, `pfc_sched`, `pfc_bist`, `pfc_rmrx`, `pfc_enc`, `pfc_dout` and `pfc_regs` routed with every net routed, no DRC violation and positive slack at both corners (worst WC setup +1,007.1 ps in `pfc_bist`, worst hold +10.5 ps at WC in `pfc_enc`; `pfc_time` and `pfc_rmtx` at 6cf154b, `pfc_tbl` at bbe56f4, `pfc_enc`, `pfc_dout` and `pfc_regs` at 378a330, `pfc_sched` and `pfc_bist` at 21329f7, `pfc_rmrx` at 19869a3 with +1,070.5 ps WC setup, +191.7 ps WC hold, 22,692 cells and 3,254 um2 in 2 h 8 min and 8.0 GB); the decoder core as `pfc_dproc` (+1,409.1 ps WC setup, +103.8 ps BC hold, 19,443 cells and 61 macros, 7,823 um2 in 1 h 16 min and 12.6 GB) and `pfc_dec_head` (+2,350.5 ps, +25.2 ps WC hold, 7 min), both at fa27f58, after the whole `pfc_dec_core` failed three times (see known issues); the processor links across the two routed blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold); the final `pfc_rmrx` was not run | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL; LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | `small_dec_active` passes on the netlist of the final RTL (2,670 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 252 s); `small_dec_nodesc_open` (a decoder soft reset right after beats with no descriptor) was started on that netlist and had not finished when these figures were written, so no NO_DESC soft-reset scenario has passed on the final netlist; on the netlist of 104b797 (the LLR input before its release changes) `small_dec_nodesc_twice` (45 bursts of back-to-back decoder soft resets, 1,005 LLR beats, NO_DESC counts) passes with the bench that reads back-to-back writes (39,231 cycles in 56 min) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (687 s); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Gate-level scenario of the layout build | passes, checked by the model | on the netlist of the final RTL, `small_dec_active` passes (2,670 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 252 s) and so does `small_dec_nodesc_open`, a decoder soft reset right behind LLR beats with no descriptor (20,375 cycles, 21 LLR beats and 22 reads of the NO_DESC count checked by the model, 67 min beside two routing runs) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
