@@ -11,6 +11,11 @@ proves with abc pdr that the outputs agree in every later cycle.
 A mutant of the tile choice in a RAM wrapper changes the design only where
 two macro shapes tie for the smallest footprint, so --no-tie checks every
 depth and width up to the given limits for such a tie before eqy runs.
+
+--top proves the mutant inside an unchanged module that instantiates the
+mutated one. It is needed where the mutated module has type parameters
+without defaults, or where only the enclosing module ignores the changed
+output.
 """
 import argparse
 import json
@@ -37,6 +42,7 @@ def main():
                         help="nets left out of the matching on both sides")
     parser.add_argument("--changed-module-only", action="store_true",
                         help="keep the hierarchy and treat the unchanged modules below the top as black boxes")
+    parser.add_argument("--top", help="enclosing module to prove at, instead of the mutated file's own")
     parser.add_argument("--no-tie", nargs=2, type=int, metavar=("DEPTH", "WIDTH"),
                         help="first check the wrapper's shapes for a footprint tie up to these sizes")
     args = parser.parse_args()
@@ -54,7 +60,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     (work / "gold.sv").write_text("".join(source))
     (work / "gate.sv").write_text("".join(mutated))
-    top = re.search(r"^module\s+(\w+)", "".join(source), re.M).group(1)
+    top = args.top or re.search(r"^module\s+(\w+)", "".join(source), re.M).group(1)
     files = [f for f in (ROOT / "rtl/pfc.f").read_text().split() if f != name and not f.endswith("_top.sv")
              and not f.endswith("_layout.sv")]
     common = " ".join(str(ROOT / f) for f in files)
