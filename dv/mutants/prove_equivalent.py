@@ -12,6 +12,11 @@ A mutant of the tile choice in a RAM wrapper changes the design only where
 two macro shapes tie for the smallest footprint, so --no-tie checks every
 depth and width up to the given limits for such a tie before eqy runs.
 
+Flops without a reset start independent on the two sides of the miter, so
+a design whose outputs show one of them right after reset fails at once.
+--zero-init maps memories to flops and starts every flop without a reset at
+zero on both sides.
+
 --top proves the mutant inside an unchanged module that instantiates the
 mutated one. It is needed where the mutated module has type parameters
 without defaults, or where only the enclosing module ignores the changed
@@ -34,6 +39,8 @@ def main():
     parser.add_argument("mutant")
     parser.add_argument("--work", default=str(ROOT / "build" / "equivalent"))
     parser.add_argument("--from-reset", action="store_true", help="sequential proof from reset, for reset-value mutants")
+    parser.add_argument("--zero-init", action="store_true",
+                        help="with --from-reset, start the flops and memory words without a reset at zero on both sides")
     parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                         help="parameter of the top for both sides, e.g. a smaller CFG")
     parser.add_argument("--flatten", action="store_true",
@@ -68,7 +75,7 @@ def main():
     if args.no_tie and not no_tie("".join(source), *args.no_tie):
         passed = False
     elif args.from_reset:
-        passed = prove_from_reset(work, top, common)
+        passed = prove_from_reset(work, top, common, args.zero_init)
     else:
         passed = prove_matched(work, ident, top, common, args)
     print(f"{ident}: {'equivalent' if passed else 'not proved'}")
@@ -118,11 +125,12 @@ def prove_matched(work, ident, top, common, args):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def prove_from_reset(work, top, common):
+def prove_from_reset(work, top, common, zero_init=False):
     # MITER
     script = ""
     for side in ("gold", "gate"):
         script += (f"read_slang --ignore-assertions {common} {side}.sv --top {top}\nprep -top {top}\nflatten\n"
+                   + ("memory_map\nopt_clean\nsetundef -zero -init\n" if zero_init else "") +
                    f"rename {top} {side}\ndesign -stash {side}\n")
     script += ("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
                "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
