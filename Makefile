@@ -289,7 +289,7 @@ gate-scenario:
 mutants:
 	@COVERAGE=0 $(PYTHON) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
-# Equivalence proofs of the surviving mutant rows (outside CI, about 26 CPU minutes):
+# Equivalence proofs of the surviving mutant rows (outside CI, about 33 CPU minutes):
 # each command that dv/mutants/equivalent.tsv names, one after another. A proof
 # that fails or does not decide fails the target.
 mutant-proofs:

@@ -15,7 +15,10 @@ depth and width up to the given limits for such a tie before eqy runs.
 Flops without a reset start independent on the two sides of the miter, so
 a design whose outputs show one of them right after reset fails at once.
 --zero-init maps memories to flops and starts every flop without a reset at
-zero on both sides.
+zero on both sides. pdr must learn the equality of every register pair on
+its own and did not finish on the miter of pfc_rmrx in 50 minutes, so
+--dprove hands the same AIG to abc dprove, which matches the registers
+first.
 
 --top proves the mutant inside an unchanged module that instantiates the
 mutated one. It is needed where the mutated module has type parameters
@@ -41,6 +44,8 @@ def main():
     parser.add_argument("--from-reset", action="store_true", help="sequential proof from reset, for reset-value mutants")
     parser.add_argument("--zero-init", action="store_true",
                         help="with --from-reset, start the flops and memory words without a reset at zero on both sides")
+    parser.add_argument("--dprove", action="store_true",
+                        help="with --from-reset, prove with abc dprove instead of sby and abc pdr")
     parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                         help="parameter of the top for both sides, e.g. a smaller CFG")
     parser.add_argument("--flatten", action="store_true",
@@ -75,7 +80,7 @@ def main():
     if args.no_tie and not no_tie("".join(source), *args.no_tie):
         passed = False
     elif args.from_reset:
-        passed = prove_from_reset(work, top, common, args.zero_init)
+        passed = prove_from_reset(work, top, common, args.zero_init, args.dprove)
     else:
         passed = prove_matched(work, ident, top, common, args)
     print(f"{ident}: {'equivalent' if passed else 'not proved'}")
@@ -125,7 +130,7 @@ def prove_matched(work, ident, top, common, args):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def prove_from_reset(work, top, common, zero_init=False):
+def prove_from_reset(work, top, common, zero_init=False, dprove=False):
     # MITER
     script = ""
     for side in ("gold", "gate"):
@@ -155,12 +160,35 @@ def prove_from_reset(work, top, common, zero_init=False):
         "  always @* if ($initstate) assume (!rst_n);\n\nendmodule\n")
 
     # PROOF
+    if dprove:
+        return prove_dprove(work)
     (work / "reset.sby").write_text(
         "[options]\nmode prove\ntimeout 3600\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
         "read_verilog -formal reset_miter.sv\nprep -top reset_miter\n\n[files]\nmiter.il\nreset_miter.sv\n")
     result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, capture_output=True, text=True)
     print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
     return result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
+
+
+def prove_dprove(work):
+    # The AIG is built as sby builds it for its abc engines.
+    script = ("read_rtlil miter.il\nread_verilog -formal reset_miter.sv\nprep -top reset_miter\n"
+              "hierarchy -smtcheck\nscc -select; simplemap; select -clear\nmemory_nordff\nasync2sync\n"
+              "chformal -assume -early\nopt_clean\nformalff -setundef -clk2ff -ff2anyinit -hierarchy\n"
+              "chformal -live -fair -cover -remove\nopt_clean\ncheck -assert\nsetundef -undriven -anyseq\n"
+              "opt -fast\nflatten\nsetattr -unset keep\ndelete -output\nopt -full\ntechmap\nopt -fast\n"
+              "memory_map -formal\nformalff -clk2ff -ff2anyinit\nsimplemap\ndffunmap\naigmap\nopt_clean\n"
+              "write_aiger -I -B -zinit -no-startoffset miter.aig\n")
+    (work / "aiger.ys").write_text(script)
+    result = subprocess.run(["yosys", "-q", "aiger.ys"], cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        return False
+    result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; fold; strash; print_stats; dprove"],
+                            cwd=work, capture_output=True, text=True)
+    (work / "dprove.log").write_text(result.stdout + result.stderr)
+    print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
+    return result.returncode == 0 and "Networks are equivalent" in result.stdout
 
 
 if __name__ == "__main__":

@@ -45,7 +45,7 @@ make lint test coverage-report elab formal mutants
 | `coverage-report` | line and branch coverage of `rtl/` from the runs of `make test`, with the exclusions of `dv/coverage/exclusions.txt`, and the cover points of the test plan; fails below 90%, on a missed cover point, a missing or unparsed coverage file or an exclusion that matches nothing |
 | `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net; cone checks that the encoder-path stream outputs and the AXI4-Lite responses come straight from flops and that no tag or length bit of the descriptor head reaches `dec_head_bind` or `dec_head_lost` in the same cycle |
 | `formal` | SymbiYosys: no pre-store or post-store bank gets two accesses in a cycle, from the controller into processor 0 (abc pdr, unbounded) and for one processor under the controller's guarantee on its input word (k-induction, unbounded), which covers the chain by induction; the descriptor and completion queues lose, duplicate and reorder nothing (unbounded at depth 4 for the counts and at depth 2 for the tracked entries, and a bounded check of depth 8 for a completion that meets a soft reset) |
-| `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, by a footprint tie check and eqy for the tile choice of a RAM wrapper, or by a proof from reset with sby for a changed reset value, some of them in the module that instantiates the mutated one) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
+| `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, by a footprint tie check and eqy for the tile choice of a RAM wrapper, or by a proof from reset with sby or abc dprove for a changed reset value, some of them in the module that instantiates the mutated one) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
 
 Tests run on fixed seeds with assertions on and random initial state
 (Verilator `--x-initial unique`, `+verilator+rand+reset+2`). Python needs
@@ -68,7 +68,7 @@ These targets run outside CI:
 | `regress SEEDS=N` | random traffic of every kind (soft resets between frames and at any beat, hard resets, overruns, output FIFO overflows, lost descriptors, short and long frames on both paths, table reloads under traffic, refused pushes and table writes, decoder settings, every stored code of the build) on N seeds over four small builds |
 | `coverage` | `make test` followed by `make coverage-report` |
 | `formal-deep` | bounded bank check of two processors, depth 40 |
-| `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (26 minutes on a loaded machine); a proof that fails or does not decide fails the target |
+| `mutant-proofs` | every equivalence proof that `dv/mutants/equivalent.tsv` names, one after another (26 minutes on a loaded machine before M136 and M138, which add about 3 minutes each); a proof that fails or does not decide fails the target |
 | `synth`, `synth-layout` | ASAP7 synthesis and post-synthesis timing of the two builds |
 | `pnr`, `pnr-report`, `pnr-link` | place and route of the layout build block by block (`BLOCK=` picks one, `PNR_STEP=synth` stops after synthesis), the routed figures of every block, and the processor links timed across the routed `pfc_dec_head` and `pfc_dproc` (a run of every block ends with it) |
 | `gate-reset` | the `make synth-layout` netlist in Icarus with the ASAP7 cell models and the macro models of `dv/macros`, started from X: every control output known in every cycle after `rst_n` is released, register reads and both soft resets |
@@ -142,7 +142,7 @@ setup and every run.
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows: 109 killed, 14 proved equivalent (M08, M15, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131) and 1 waived (M41); 2 open (M136 and M138, see known issues). M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. The 13 rows from M127 on took about 20 minutes of job time at `JOBS=2` on a loaded machine (617 s of it for M138, which runs every seed), so they add about 2.5 minutes to the mutant group at `JOBS=8` | `make mutants` on the final RTL for the rows up to M125, `COVERAGE=0 python3 dv/mutants/run.py --jobs 2 --ids M127 M128 M129 M130 M131 M132 M133 M134 M135 M136 M137 M138 M139` for the rows from M127 on, and `make mutant-proofs`, in which every proof passed |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows: 109 killed, 16 proved equivalent (M08, M15, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and 1 waived (M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. The 13 rows from M127 on took about 20 minutes of job time at `JOBS=2` on a loaded machine (617 s of it for M138, which runs every seed), so they add about 2.5 minutes to the mutant group at `JOBS=8` | `make mutants` on the final RTL for the rows up to M125, `COVERAGE=0 python3 dv/mutants/run.py --jobs 2 --ids M127 M128 M129 M130 M131 M132 M133 M134 M135 M136 M137 M138 M139` for the rows from M127 on, and `make mutant-proofs`, in which every proof passed |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 11 s for one whole `bash .ci/run` on a clean clone of 0a2e485 with an empty HOME and 8 cores, beside a low-priority full synthesis, the gate-level runs and the sweep; later commits add the mutant rows from M127 on and otherwise change only documents and scripts outside CI | `bash .ci/run` |
@@ -259,7 +259,7 @@ These are open today. Each stays listed until it is fixed.
   is checked against its lower bound only, and a closing beat for its
   fields.
 - `make mutants` does not run the equivalence proofs, because together
-  they take about 26 minutes of CPU, most of it in M08 and M24 at the
+  they take about 33 minutes of CPU, most of it in M08 and M24 at the
   default configuration and in M131 at 1 lane and 2 processors. In CI a
   surviving row passes when `dv/mutants/equivalent.tsv` lists it, and
   `make mutant-proofs` runs every proof outside CI.
@@ -276,15 +276,10 @@ These are open today. Each stays listed until it is fixed.
   that path (M136 and M137) run the top-level scenario
   `small_dec_push_edge` instead. M137 passes all 64 seeds of
   `tb_pfc_rmrx`.
-- M136 and M138 survive and are open, so `make mutants` fails on them.
-  Each changes a soft-reset value of the LLR input, `prev_unread_q` of
-  `pfc_rmrx_buf` and `took_q` of `pfc_rmrx_bind`. We believe both are
-  equivalent. After a soft reset the buffer RAM is empty, so M136's flag
-  reads as a skipped word and is cleared in the next cycle. For M138,
-  `head_seen_q` and `next_seen_q` are low after a soft reset, so no
-  comparison is read before `took_q` is written again. A proof from reset
-  in `pfc_rmrx` (`prove_equivalent.py --top pfc_rmrx --from-reset
-  --zero-init` at 1 lane) did not finish within the hour that sby allows.
+- The proofs of M136 and M138 start the flops that have no reset at zero on
+  both sides, because with independent start values the outputs of
+  `pfc_rmrx` differ in the first cycle. They use abc dprove, because sby
+  with abc pdr did not finish either proof in 50 minutes.
 - M41 is placed on the hard-reset assignment of `took_q` in
   `pfc_rmrx_bind.sv`, while its waiver gives a soft-reset argument. The row
   held the soft-reset assignment until the LLR input rows were moved to
