@@ -283,7 +283,8 @@ These are open today. Each stays listed until it is fixed.
 - M41 is placed on the hard-reset assignment of `took_q` in
   `pfc_rmrx_bind.sv`, while its waiver gives a soft-reset argument. The row
   held the soft-reset assignment until the LLR input rows were moved to
-  their new lines, and that assignment is now M138.
+  their new lines, and that assignment is now M138, which is proved
+  equivalent.
 - The trace checker still accepts a completion window, not one cycle, for
   the record of a frame with no complete step, and it accepts either a tag
   or zero in an aborted record. Both lie outside the rules that the release
