@@ -11,6 +11,19 @@ proves with abc pdr that the outputs agree in every later cycle.
 A mutant of the tile choice in a RAM wrapper changes the design only where
 two macro shapes tie for the smallest footprint, so --no-tie checks every
 depth and width up to the given limits for such a tie before eqy runs.
+
+Flops without a reset start independent on the two sides of the miter, so
+a design whose outputs show one of them right after reset fails at once.
+--zero-init maps memories to flops and starts every flop without a reset at
+zero on both sides. pdr must learn the equality of every register pair on
+its own and did not finish on the miter of pfc_rmrx in 50 minutes, so
+--dprove hands the same AIG to abc dprove, which matches the registers
+first.
+
+--top proves the mutant inside an unchanged module that instantiates the
+mutated one. It is needed where the mutated module has type parameters
+without defaults, or where only the enclosing module ignores the changed
+output.
 """
 import argparse
 import json
@@ -29,6 +42,10 @@ def main():
     parser.add_argument("mutant")
     parser.add_argument("--work", default=str(ROOT / "build" / "equivalent"))
     parser.add_argument("--from-reset", action="store_true", help="sequential proof from reset, for reset-value mutants")
+    parser.add_argument("--zero-init", action="store_true",
+                        help="with --from-reset, start the flops and memory words without a reset at zero on both sides")
+    parser.add_argument("--dprove", action="store_true",
+                        help="with --from-reset, prove with abc dprove instead of sby and abc pdr")
     parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                         help="parameter of the top for both sides, e.g. a smaller CFG")
     parser.add_argument("--flatten", action="store_true",
@@ -37,6 +54,7 @@ def main():
                         help="nets left out of the matching on both sides")
     parser.add_argument("--changed-module-only", action="store_true",
                         help="keep the hierarchy and treat the unchanged modules below the top as black boxes")
+    parser.add_argument("--top", help="enclosing module to prove at, instead of the mutated file's own")
     parser.add_argument("--no-tie", nargs=2, type=int, metavar=("DEPTH", "WIDTH"),
                         help="first check the wrapper's shapes for a footprint tie up to these sizes")
     args = parser.parse_args()
@@ -54,7 +72,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     (work / "gold.sv").write_text("".join(source))
     (work / "gate.sv").write_text("".join(mutated))
-    top = re.search(r"^module\s+(\w+)", "".join(source), re.M).group(1)
+    top = args.top or re.search(r"^module\s+(\w+)", "".join(source), re.M).group(1)
     files = [f for f in (ROOT / "rtl/pfc.f").read_text().split() if f != name and not f.endswith("_top.sv")
              and not f.endswith("_layout.sv")]
     common = " ".join(str(ROOT / f) for f in files)
@@ -62,7 +80,7 @@ def main():
     if args.no_tie and not no_tie("".join(source), *args.no_tie):
         passed = False
     elif args.from_reset:
-        passed = prove_from_reset(work, top, common)
+        passed = prove_from_reset(work, top, common, args.zero_init, args.dprove)
     else:
         passed = prove_matched(work, ident, top, common, args)
     print(f"{ident}: {'equivalent' if passed else 'not proved'}")
@@ -112,11 +130,12 @@ def prove_matched(work, ident, top, common, args):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def prove_from_reset(work, top, common):
+def prove_from_reset(work, top, common, zero_init=False, dprove=False):
     # MITER
     script = ""
     for side in ("gold", "gate"):
         script += (f"read_slang --ignore-assertions {common} {side}.sv --top {top}\nprep -top {top}\nflatten\n"
+                   + ("memory_map\nopt_clean\nsetundef -zero -init\n" if zero_init else "") +
                    f"rename {top} {side}\ndesign -stash {side}\n")
     script += ("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
                "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
@@ -141,12 +160,35 @@ def prove_from_reset(work, top, common):
         "  always @* if ($initstate) assume (!rst_n);\n\nendmodule\n")
 
     # PROOF
+    if dprove:
+        return prove_dprove(work)
     (work / "reset.sby").write_text(
         "[options]\nmode prove\ntimeout 3600\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
         "read_verilog -formal reset_miter.sv\nprep -top reset_miter\n\n[files]\nmiter.il\nreset_miter.sv\n")
     result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, capture_output=True, text=True)
     print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
     return result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
+
+
+def prove_dprove(work):
+    # The AIG is built as sby builds it for its abc engines.
+    script = ("read_rtlil miter.il\nread_verilog -formal reset_miter.sv\nprep -top reset_miter\n"
+              "hierarchy -smtcheck\nscc -select; simplemap; select -clear\nmemory_nordff\nasync2sync\n"
+              "chformal -assume -early\nopt_clean\nformalff -setundef -clk2ff -ff2anyinit -hierarchy\n"
+              "chformal -live -fair -cover -remove\nopt_clean\ncheck -assert\nsetundef -undriven -anyseq\n"
+              "opt -fast\nflatten\nsetattr -unset keep\ndelete -output\nopt -full\ntechmap\nopt -fast\n"
+              "memory_map -formal\nformalff -clk2ff -ff2anyinit\nsimplemap\ndffunmap\naigmap\nopt_clean\n"
+              "write_aiger -I -B -zinit -no-startoffset miter.aig\n")
+    (work / "aiger.ys").write_text(script)
+    result = subprocess.run(["yosys", "-q", "aiger.ys"], cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        return False
+    result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; fold; strash; print_stats; dprove"],
+                            cwd=work, capture_output=True, text=True)
+    (work / "dprove.log").write_text(result.stdout + result.stderr)
+    print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr)
+    return result.returncode == 0 and "Networks are equivalent" in result.stdout
 
 
 if __name__ == "__main__":
