@@ -142,7 +142,7 @@ Layout, has the setup and every run.
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows: 109 killed, 16 proved equivalent (M08, M15, M24, M30, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and 1 waived (M41); 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. The 13 rows from M127 on took 13 to 20 minutes of job time at `JOBS=2` on a loaded machine (568 to 617 s of it for M138, which runs every seed), so they add about 2 minutes to the mutant group at `JOBS=8` | `make mutants` on the final RTL for the rows up to M125, `COVERAGE=0 python3 dv/mutants/run.py --jobs 2 --ids M127 M128 M129 M130 M131 M132 M133 M134 M135 M136 M137 M138 M139` for the rows from M127 on, and `make mutant-proofs`, in which every proof passed |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. The 13 rows from M127 on took 13 to 20 minutes of job time at `JOBS=2` on a loaded machine (568 to 617 s of it for M138, which runs every seed), so they add about 2 minutes to the mutant group at `JOBS=8` | `make mutants` on the final RTL for the rows up to M125, `COVERAGE=0 python3 dv/mutants/run.py --jobs 2 --ids M127 M128 M129 M130 M131 M132 M133 M134 M135 M136 M137 M138 M139` for the rows from M127 on, and `make mutant-proofs`, in which every proof passed |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 11 s for one whole `bash .ci/run` on a clean clone of 0a2e485 with an empty HOME and 8 cores, beside a low-priority full synthesis, the gate-level runs and the sweep; later commits add the mutant rows from M127 on and otherwise change only documents and scripts outside CI | `bash .ci/run` |
@@ -276,15 +276,15 @@ These are open today. Each stays listed until it is fixed.
   that path (M136 and M137) run the top-level scenario
   `small_dec_push_edge` instead. M137 passes all 64 seeds of
   `tb_pfc_rmrx`.
-- The proofs of M136 and M138 start the flops that have no reset at zero on
-  both sides, because with independent start values the outputs of
+- The proofs of M41, M136 and M138 start the flops that have no reset at
+  zero on both sides, because with independent start values the outputs of
   `pfc_rmrx` differ in the first cycle. They use abc dprove, because sby
   with abc pdr did not finish either proof in 50 minutes.
-- M41 is placed on the hard-reset assignment of `took_q` in
-  `pfc_rmrx_bind.sv`, while its waiver gives a soft-reset argument. The row
-  held the soft-reset assignment until the LLR input rows were moved to
-  their new lines, and that assignment is now M138, which is proved
-  equivalent.
+- M41 was drawn on the soft-reset assignment of `took_q` in
+  `pfc_rmrx_bind.sv` and was moved to the hard-reset assignment when the
+  LLR-input rows followed their moved lines. Its waiver no longer fitted,
+  so it is now proved equivalent on the line it holds, and the soft-reset
+  assignment is M138.
 - The trace checker still accepts a completion window, not one cycle, for
   the record of a frame with no complete step, and it accepts either a tag
   or zero in an aborted record. Both lie outside the rules that the release
