@@ -1121,11 +1121,11 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
 ``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
-``pfc_sched``     20,324  2       +1,381.9  +125.0   +1,909.3  +65.0    0    3,396    33%    85 min    7.9 GB
+``pfc_sched``     20,396  2       +1,034.3  +85.3    +1,767.1  +46.2    0    3,398    33%    121 min   8.1 GB
 ``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
-``pfc_rmtx``      1,053   0       +2,367.4  +34.5    +2,390.0  +43.2    0             34%    29 min    2.4 GB
+``pfc_rmtx``      1,051   0       +2,304.1  +20.2    +2,360.6  +43.6    0    163      34%    9 min     1.3 GB
 ``pfc_dout``      5,446   1       +2,118.2  +31.9    +2,288.2  +26.6    0    1,122    33%    28 min    3.4 GB
-``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0             33%    25 min    2.6 GB
+``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0    636      33%    5 min     1.5 GB
 ``pfc_regs``      7,634   0       +1,929.0  +38.3    +2,195.6  +40.0    0    1,149    35%    29 min    4.2 GB
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 
