@@ -363,10 +363,10 @@ descriptor.
 
 Completion records leave in descriptor order. The record holds the tag, the
 status word, the step count (tail included) and, for the decoder, the
-corrected-bit and unsatisfied-check counts. An aborted record has valid,
-frame_err, aborted and terminated (from its descriptor) set, and all its
-other fields zero. A lost record has valid, frame_err, lost and terminated
-set and zero counts.
+corrected-bit and unsatisfied-check counts. An aborted record keeps the tag
+of its descriptor and has valid, frame_err, aborted and terminated (from its
+descriptor) set. Every other field of it is zero. A lost record has valid,
+frame_err, lost and terminated set and zero counts.
 
 Corrected bits are the decisions that differ from the sign of their
 received LLR (a zero LLR counts as bit 0), over every received LLR of the

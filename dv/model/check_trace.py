@@ -236,18 +236,13 @@ class Checker:
         return data == low & mask, low & mask, data
 
     def record_check(self, record, word, data):
-        words = record.words()
-        expected = words[word]
-        mask = 0xFFFFFFFF
+        expected = record.words()[word]
         if record.may_abort:
             aborted = [pm.status_word(pm.ST_ABORTED | (record.status & pm.ST_TERMINATED)) | record.desc.tag << 16,
                        0, 0, 0][word]
-            if data in (aborted, aborted & 0xFFF):
+            if data == aborted:
                 return True, None, None
-        if record.status & pm.ST_ABORTED and word == 0:
-            # An aborted record may show its tag or zero.
-            mask = 0xFFF if data >> 16 == 0 else mask
-        return (data & mask) == (expected & mask), f"{expected & mask:08x}", f"{data & mask:08x}"
+        return data == expected, f"{expected:08x}", f"{data:08x}"
 
     @staticmethod
     def ready_state(record, cycle):

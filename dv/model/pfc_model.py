@@ -134,7 +134,8 @@ def read_spec_timing(path=SPEC_PATH):
                  "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
                  "or earlier",
                  "the tag is not 1 to 32767 ahead, modulo 2^16, of the tag of the previous accepted decoder "
-                 "descriptor"):
+                 "descriptor",
+                 "An aborted record keeps the tag of its descriptor"):
         if rule not in flat:
             raise SystemExit(f"{path}: the rule \"{rule}\" is missing")
     return timing
