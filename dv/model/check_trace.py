@@ -12,8 +12,6 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
-READ_SLACK = 8  # cycles before a counter read in which an event may or may not show
-COUNT_SLACK = 2  # the same for NO_DESC and OVERRUN, whose window W is added to each beat
 
 
 class Mismatch(Exception):
@@ -91,7 +89,6 @@ class Checker:
         self.port_delays_checked = 0
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
-        self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
         self.dec.planned_cuts = sorted(self.dec_srst_set | {cycle for cycle, _, _, kind, fields in self.trace
                                                             if kind == "RST" and fields[0] == 0})
 
@@ -146,14 +143,14 @@ class Checker:
         if pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT:
             index = (addr - pm.COUNTERS) // 4
             log = regs.counters[index]
-            slack = COUNT_SLACK if index in (pm.CNT_NO_DESC, pm.CNT_OVERRUN) else READ_SLACK
-            self.defer(cycle, what + f" (counter {index})",
-                       lambda log=log: self.window_check(log, cycle, data, 0xFFFFFFFF, slack))
+            self.defer(cycle, what + f" (counter {index})", lambda log=log: self.window_check(log, cycle, data))
             return
+
+        # A read returns what the register holds in the cycle before its RVALID cycle.
         if addr == pm.IRQ_STATUS:
             def irq_check(irq=regs.irq):
                 for bit in range(pm.IRQ_W):
-                    low, high = irq[bit].window(cycle, 8)
+                    low, high = irq[bit].window(cycle - 1)
                     if (data >> bit) & 1 not in {int(low > 0), int(high > 0)}:
                         return False, f"bit {bit} = {int(high > 0)}", f"{data:08x}"
                 return True, None, None
@@ -166,34 +163,19 @@ class Checker:
             if (data >> 8) & 0xFF != free:
                 self.fail(cycle, what + " free completion entries", free, (data >> 8) & 0xFF)
             head = path.head_record()
+            self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
             if path_index:
                 queued = path.queued(cycle)
                 if data & 0xFF not in queued:
                     self.fail(cycle, what + " queued descriptors", "/".join(map(str, sorted(queued))), data & 0xFF)
-                self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
-                return
-            ready = head is not None and head.done_cycle is not None
-            settled = head is None or head.done_cycle is None or head.done_cycle < cycle - 8
-            if settled and (data >> 16) & 1 != int(ready):
-                self.fail(cycle, what + " head ready", int(ready), (data >> 16) & 1)
-            if not path.pending() and data & 0xFF:
+            elif not path.pending() and data & 0xFF:
                 self.fail(cycle, what + " queued descriptors", 0, data & 0xFF)
             return
         if addr in (pm.ENC_CMPL_W0, pm.ENC_CMPL_W1, pm.DEC_CMPL_W0, pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3):
             path_index = int(addr >= pm.DEC_CMPL_W0)
             word = (addr - (pm.DEC_CMPL_W0 if path_index else pm.ENC_CMPL_W0)) // 4
             head = regs.paths[path_index].head_record()
-            if path_index:
-                self.defer(cycle, what, lambda head=head: self.dec_record_check(head, cycle, word, data))
-                return
-            if head is None or head.done_cycle is None:
-                if word == 0 and data != 0:
-                    self.fail(cycle, what + " with no record ready", "00000000", f"{data:08x}")
-                return
-            if head.done_cycle >= cycle - 8:
-                return
-            self.defer(cycle, what + f" (record tag {head.desc.tag:04x})",
-                       lambda head=head: self.record_check(head, word, data))
+            self.defer(cycle, what, lambda head=head: self.record_read_check(head, cycle, word, data))
             return
         if addr == pm.TBL_STATUS:
             expected = regs.slot_valid[0] | regs.slot_valid[1] << 1 | regs.slot_gen[0] << 8 | regs.slot_gen[1] << 16
@@ -208,18 +190,16 @@ class Checker:
             return
 
     def on_irq(self, cycle, level):
-        """The irq pin against IRQ_STATUS AND IRQ_ENABLE, with the slack of a register read."""
-        self.enable_log.append((cycle, self.regs.irq_enable))
-        enables = {value for when, value in self.enable_log if when >= cycle - 4} | {self.regs.irq_enable}
+        """The irq pin against IRQ_STATUS AND IRQ_ENABLE of the same cycle."""
+        enable = self.regs.irq_enable
 
         def irq_check(irq=self.regs.irq):
-            windows = [irq[bit].window(cycle, 8) for bit in range(pm.IRQ_W)]
-            for enable in enables:
-                could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
-                must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
-                if (could if level else not must):
-                    return True, None, None
-            return False, f"irq {int(not level)} (enable {sorted(enables)})", f"irq {level}"
+            windows = [irq[bit].window(cycle) for bit in range(pm.IRQ_W)]
+            could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
+            must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
+            if could if level else not must:
+                return True, None, None
+            return False, f"irq {int(not level)} (enable {enable:04x})", f"irq {level}"
         self.defer(cycle, "irq pin", irq_check)
 
     def readable(self, addr):
@@ -229,11 +209,12 @@ class Checker:
                          pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3, pm.TBL_ADDR, pm.TBL_DATA, pm.TBL_STATUS)
                 or pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT)
 
-    def window_check(self, log, cycle, data, mask, slack):
-        low, high = log.window(cycle, slack)
+    @staticmethod
+    def window_check(log, cycle, data):
+        low, high = log.window(cycle - 1)
         if low != high:
             return low <= data <= high, f"{low}..{high}", data
-        return data == low & mask, low & mask, data
+        return data == low & 0xFFFFFFFF, low & 0xFFFFFFFF, data
 
     def record_check(self, record, word, data):
         expected = record.words()[word]
@@ -245,12 +226,21 @@ class Checker:
         return data == expected, f"{expected:08x}", f"{data:08x}"
 
     @staticmethod
-    def ready_state(record, cycle):
-        """1 complete, 0 not yet, None too close to the completion to tell."""
-        if record is None or record.done_cycle is None or cycle < record.done_cycle - 2:
+    def ready_state(record, cycle, early=2):
+        """Head ready as a read or pop in `cycle` finds it: 1, 0, or None inside an open completion window.
+
+        A read returns what the queue holds in the cycle before its own, and a completion shows up to
+        SHOW_LAG cycles later.
+        Where the specification leaves the cycle open, the window runs from `early` cycles before done_cycle
+        to 8 cycles after done_late. An aborted record cannot show before its reset's first cycle.
+        """
+        if record is None or record.done_cycle is None:
             return 0
-        late = record.done_late if record.done_late is not None else record.done_cycle
-        return 1 if cycle > late + 8 else None
+        if record.done_late is None:
+            return 0 if cycle <= record.done_cycle else 1 if cycle > record.done_cycle + pm.SHOW_LAG else None
+        if cycle <= record.done_cycle if record.status & pm.ST_ABORTED else cycle < record.done_cycle - early:
+            return 0
+        return 1 if cycle > record.done_late + 8 else None
 
     def ready_check(self, record, cycle, got):
         expected = self.ready_state(record, cycle)
@@ -259,12 +249,12 @@ class Checker:
         tag = f" (record tag {record.desc.tag:04x})" if record else ""
         return False, f"{expected}{tag}", got
 
-    def dec_record_check(self, record, cycle, word, data):
+    def record_read_check(self, record, cycle, word, data):
         state = self.ready_state(record, cycle)
         if state is None:
             return True, None, None
         if state == 0:
-            return word != 0 or data == 0, "00000000 (no record ready)", f"{data:08x}"
+            return data == 0, "00000000 (no record ready)", f"{data:08x}"
         ok, expected, got = self.record_check(record, word, data)
         return ok, f"{expected} (record tag {record.desc.tag:04x})", got
 
@@ -479,13 +469,13 @@ class Checker:
 
         # completion pops against completion times
         for record in self.dec.records_seen:
-            if record.pop_cycle is not None and record.pop_cycle < record.done_cycle - 4:
-                self.fail(record.pop_cycle, f"decoder record tag {record.desc.tag:04x} popped",
-                          f"not before {record.done_cycle}", "OKAY")
-            late = record.done_late if record.done_late is not None else record.done_cycle
+            if record.pop_cycle is not None and self.ready_state(record, record.pop_cycle, early=4) == 0:
+                self.fail(record.pop_cycle, f"decoder record tag {record.desc.tag:04x} pop (completes in "
+                          f"{record.done_cycle})", "SLVERR", "OKAY")
             for cycle in record.refused_pops:
-                if late is not None and cycle > late + 8:
-                    self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
+                if self.ready_state(record, cycle, early=4) == 1:
+                    self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop (completes in "
+                              f"{record.done_cycle})", "OKAY", "SLVERR")
 
     def full_rate(self):
         """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.

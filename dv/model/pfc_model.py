@@ -50,6 +50,17 @@ SLVERR = 2
 (CNT_ENC_FRAMES, CNT_DEC_FRAMES, CNT_DESC_REFUSED, CNT_SLOT_LOCKED, CNT_OVERRUN, CNT_NO_DESC,
  CNT_UNDERRUN, CNT_BANK_CONFLICT, CNT_TERM_FAIL, CNT_OFIFO_OVF, CNT_ENC_SHORT, CNT_ENC_LONG,
  CNT_DEC_SHORT, CNT_DEC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT) = range(17)
+
+# Counters whose cycle the specification does not give. Their events may show from OPEN_BEFORE cycles before
+# the model's cycle to OPEN_AFTER cycles after it.
+OPEN_COUNTERS = {CNT_TERM_FAIL, CNT_ENC_SHORT, CNT_ENC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT}
+OPEN_BEFORE = 1
+OPEN_AFTER = 7
+
+# A record that completes, or an event that counts, in cycle c shows to a read whose RVALID is first asserted in
+# c + 1 under one reading of the specification and in c + 2 under the other, so either is taken. Writes are
+# not affected, because a write takes effect at the edge at which its BVALID is first asserted.
+SHOW_LAG = 1
 NUM_CNT = 17
 IRQ_W = 15
 
@@ -490,7 +501,7 @@ class Record:
     corrected: int = 0
     unsat: int = 0
     done_cycle: int = None
-    done_late: int = None     # latest completion when it depends on the sink
+    done_late: int = None     # latest completion where the cycle is open, None where it is exact
     popped: bool = False
     pop_cycle: int = None
     refused_pops: list = field(default_factory=list)
@@ -627,8 +638,8 @@ class EncoderPath:
             if record.done_cycle is None:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = 0
-                record.done_cycle = cycle
-                self.events.append((cycle, CNT_ENC_FRAMES, 1))
+                record.done_cycle = record.done_late = cycle
+                self.events.append((cycle, CNT_ENC_FRAMES, 1, None, False))
         self.dropping = self.mid_frame
         self.mid_frame = False
         self.queue = []
@@ -744,24 +755,24 @@ class EncoderPath:
 
 # REGISTERS
 class EventLog:
-    """Counter or flag history; a read near an event may see either value."""
+    """Counter or flag history. An event or clear of cycle c shows from cycle c on."""
 
     def __init__(self):
         self.events = []
         self.clears = []
 
-    def add(self, cycle, amount=1, latest=None):
-        """An event in `cycle`, or in any cycle up to `latest` when its timing is not defined."""
-        self.events.append((cycle, amount, cycle if latest is None else latest))
+    def add(self, cycle, amount=1, latest=None, earliest=None):
+        """An event in `cycle`, or in any cycle from `earliest` to `latest` where its cycle is open."""
+        self.events.append((cycle if earliest is None else earliest, amount, cycle if latest is None else latest))
 
     def clear(self, cycle):
         self.clears.append(cycle)
 
-    def window(self, cycle, slack):
-        """Possible values at a read in `cycle`: (low, high)."""
-        base = max([c for c in self.clears if c < cycle], default=-1)
-        low = sum(a for c, a, last in self.events if base < c and last <= cycle - slack)
-        high = sum(a for c, a, _ in self.events if base - slack < c <= cycle)
+    def window(self, shown):
+        """Possible values in cycle `shown`: (low, high). An event in the cycle of a clear counts after it."""
+        base = max((c for c in self.clears if c <= shown), default=None)
+        low = sum(a for first, a, final in self.events if (base is None or first >= base) and final <= shown)
+        high = sum(a for first, a, final in self.events if (base is None or final >= base) and first <= shown)
         return low, high
 
 
@@ -793,18 +804,28 @@ class Registers:
         self.last_tag = None     # tag of the last accepted decoder descriptor since a reset of the path
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
-    def event(self, cycle, counter, amount=1, latest=None):
-        self.counters[counter].add(cycle, amount, latest)
-        if counter < IRQ_W:
-            self.irq[counter].add(cycle, 1, latest)
+    def event(self, cycle, counter, amount=1, latest=None, pinned=None, lag=SHOW_LAG):
+        self.event_in(self.counters, self.irq, cycle, counter, amount, latest, pinned, lag)
 
-    def event_at(self, cycle, counter, amount=1, latest=None):
+    def event_at(self, cycle, counter, amount=1, latest=None, pinned=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
         # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
-        counters[counter].add(cycle, amount, latest)
+        self.event_in(counters, irq, cycle, counter, amount, latest, pinned, SHOW_LAG)
+
+    @staticmethod
+    def event_in(counters, irq, cycle, counter, amount, latest, pinned, lag):
+        # An event whose cycle the specification leaves open keeps the window that reads have always had.
+        earliest = None
+        latest = cycle if latest is None else latest
+        if counter not in OPEN_COUNTERS if pinned is None else pinned:
+            latest += lag
+        else:
+            earliest = cycle - OPEN_BEFORE
+            latest += OPEN_AFTER
+        counters[counter].add(cycle, amount, latest, earliest)
         if counter < IRQ_W:
-            irq[counter].add(cycle, 1, latest)
+            irq[counter].add(cycle, 1, latest, earliest)
 
     # slot lock
     def slot_busy(self, slot, cycle, slack=4):
@@ -874,7 +895,7 @@ class Registers:
             index = self.tbl_addr & 0xFFFF
             self.tbl_addr = (self.tbl_addr & 0x10000) | ((index + 1) & 0xFFFF)
             if slot_word_mask(cfg, index) is None:
-                self.event(cycle, CNT_SLOT_LOCKED)
+                self.event(cycle, CNT_SLOT_LOCKED, lag=0)
                 return SLVERR
             return self.table_change(cycle, slot, lambda: self.table_store(slot, index, data))
         if addr == TBL_COMMIT:
@@ -894,10 +915,10 @@ class Registers:
     def table_change(self, cycle, slot, action):
         busy = self.slot_busy(slot, cycle)
         if busy:
-            self.event(cycle, CNT_SLOT_LOCKED)
+            self.event(cycle, CNT_SLOT_LOCKED, lag=0)
             return SLVERR
         if busy is None:
-            return ("either", action, lambda: self.event(cycle, CNT_SLOT_LOCKED))
+            return ("either", action, lambda: self.event(cycle, CNT_SLOT_LOCKED, lag=0))
         action()
         return OKAY
 
@@ -930,7 +951,7 @@ class Registers:
                 self.last_tag = fields["tag"]
 
         def refuse_action():
-            self.event(cycle, CNT_DESC_REFUSED)
+            self.event(cycle, CNT_DESC_REFUSED, lag=0)
 
         if refuse or maybe_full is True:
             refuse_action()
@@ -945,7 +966,12 @@ class Registers:
         head = path.head_record()
         if head is None or head.done_cycle is None or head.done_cycle > cycle + 4:
             return SLVERR
-        if head.done_cycle >= cycle - 4 or path_index == 1:
+
+        # A pop finds the queue as it is in the cycle before its B cycle.
+        if path_index == 0 and head.done_late is None and head.done_cycle >= cycle:
+            return SLVERR
+        if path_index == 1 or (head.done_late is None and head.done_cycle >= cycle - SHOW_LAG) or \
+                (head.done_late is not None and head.done_cycle >= cycle - 4):
             # Decoder records may complete late (closing beats), so the run's end checks the pop times.
             def take():
                 head.popped = True
@@ -1183,17 +1209,16 @@ class DecoderPath:
 
     def soft_reset(self, cycle):
         # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
-        # last FIFO write, so a reset at the write still aborts it.
+        # last FIFO write, and no write takes place in the reset, so one that would complete later is aborted.
         self._flush_inbox()
         for record in self.records:
             if record.status & ST_LOST:
                 continue
-            if record.done_cycle is None or record.done_cycle >= cycle:
+            if record.done_cycle is None or record.done_cycle > cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
-                record.done_cycle = cycle
-                record.done_late = None
-                self.events.append((cycle, CNT_DEC_FRAMES, 1))
+                record.done_cycle = record.done_late = cycle
+                self.events.append((cycle, CNT_DEC_FRAMES, 1, None, False))
             elif not record.steps and record.done_late is not None and record.done_late >= cycle:
                 # A record with no step completes at a time known only within a window, so a reset inside
                 # the window may abort it instead.
@@ -1202,8 +1227,8 @@ class DecoderPath:
         self.cuts.append((cycle, False))
         self._flush()
 
-    def event(self, cycle, counter, amount=1):
-        self.events.append((cycle, counter, amount))
+    def event(self, cycle, counter, amount=1, pinned=None):
+        self.events.append((cycle, counter, amount, None, pinned))
 
     # chain context
     def _chain_for(self, desc):
@@ -1355,11 +1380,11 @@ class DecoderPath:
             self._settle_close()
             frame.close_slot = self._next_slot(cycle)
             self.close = frame
-            record.done_cycle = frame.close_slot + latency
-            record.done_late = record.done_cycle + 8
+            record.done_cycle = frame.close_slot + latency + 1
+            record.done_late = frame.close_slot + latency + 8
         else:
             frame.err_last = frame.short and frame.steps[-1].data
-            record.done_cycle = frame.steps[-1].slot + latency
+            record.done_cycle = frame.steps[-1].slot + latency + 1
         self.frame = None
         self.state = "drop"
 
@@ -1721,7 +1746,7 @@ class DecoderPath:
             if record.status & (ST_ABORTED | ST_LOST) or frame.end_cycle is None:
                 continue
             cut = self.cuts[frame.epoch] if frame.epoch < len(self.cuts) else None
-            if cut is not None and cut[1] and record.done_cycle is not None and record.done_cycle >= cut[0]:
+            if cut is not None and cut[1] and record.done_cycle is not None and record.done_cycle > cut[0]:
                 continue
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
@@ -1729,10 +1754,10 @@ class DecoderPath:
             if frame.close_write is not None:
                 late = record.done_late if record.done_late is not None else record.done_cycle
                 record.done_late = max(late, frame.close_write + 2)
-            done = record.done_cycle
-            checker.regs.event_at(done, CNT_DEC_FRAMES)
-            checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
-            checker.regs.event_at(done, CNT_UNSAT, record.unsat)
+            done, late = record.done_cycle, record.done_late
+            checker.regs.event_at(done, CNT_DEC_FRAMES, latest=late, pinned=late is None)
+            checker.regs.event_at(done, CNT_CORRECTED, record.corrected, latest=late)
+            checker.regs.event_at(done, CNT_UNSAT, record.unsat, latest=late)
 
 
 def syndrome_count(code, hard_u, hard_v, phases):

@@ -10,6 +10,7 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+import check_trace as ct  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
 CODES = ROOT / "dv" / "tests" / "cases" / "codes"
@@ -208,7 +209,7 @@ def long_frame_run(reset_after):
     if reset_after is not None:
         dec.soft_reset(entry + reset_after)
     dec.finish(harness)
-    count, _ = harness.regs.counters[pm.CNT_DEC_LONG].window(entry + 10 * cfg.dec_latency, 0)
+    count, _ = harness.regs.counters[pm.CNT_DEC_LONG].window(entry + 10 * cfg.dec_latency)
     return count, frame.record.status
 
 
@@ -316,7 +317,7 @@ def nodesc_counts(descriptors, beats, reset):
     dec.soft_reset(reset)
     harness = Harness(cfg, dec)
     dec.finish(harness)
-    return harness.regs.counters[pm.CNT_NO_DESC].window(reset + 1000, 2), dec
+    return harness.regs.counters[pm.CNT_NO_DESC].window(reset + 1000), dec
 
 
 def test_reset_counts():
@@ -406,7 +407,7 @@ def test_tag_order():
     soft_reset()
     check(push(3) == pm.OKAY, "the first push after a decoder soft reset takes any tag")
     check(push(2) == pm.SLVERR, "a push behind the first after a soft reset is refused")
-    refused, _ = regs.counters[pm.CNT_DESC_REFUSED].window(cycle + 100, 0)
+    refused, _ = regs.counters[pm.CNT_DESC_REFUSED].window(cycle + 100)
     check(refused == 5, f"DESC_REFUSED {refused}, expected 5")
     regs.reset(cycle + 5)
     regs.slot_valid[0] = 1
@@ -415,6 +416,39 @@ def test_tag_order():
     regs.write(cycle + 1, pm.ENC_DESC_LEN, 5)
     got = [regs.write(cycle + 2 + k, pm.ENC_DESC_PUSH, tag << 16) for k, tag in enumerate(enc_tags)]
     check(got == [pm.OKAY, pm.OKAY], f"encoder pushes take any tag order, got {got}")
+
+
+# READ POINTS
+def test_read_points():
+    """A read in cycle r returns what cycle r - 1 holds, and an event of cycle c shows from c on."""
+    log = pm.EventLog()
+    log.add(10)
+    check(log.window(9) == (0, 0) and log.window(10) == (1, 1),
+          f"event in 10: {log.window(9)} in 9, {log.window(10)} in 10")
+    log.clear(20)
+    log.add(20)
+    check(log.window(20) == (1, 1), f"clear and event in 20: {log.window(20)} in 20, expected 1")
+    log.add(30, latest=32)
+    check(log.window(31) == (1, 2) and log.window(32) == (2, 2), f"event open from 30 to 32: {log.window(31)}")
+
+    # A write acts at the edge that starts its B cycle, so a read in that cycle still sees the old value.
+    cfg = pm.Config.default(lanes=1, m_max=16, t_max=8, num_proc=1)
+    regs = pm.Registers(cfg, [pm.EncoderPath(cfg), pm.DecoderPath(cfg)])
+    regs.event(50, pm.CNT_UNDERRUN)
+    regs.write(52, pm.COUNTERS + 4 * pm.CNT_UNDERRUN, 0)
+    regs.event(52, pm.CNT_UNDERRUN)
+    for read, expected in ((50, 0), (51, 1), (52, 1), (53, 1)):
+        ok, want, got = ct.Checker.window_check(regs.counters[pm.CNT_UNDERRUN], read, expected)
+        check(ok, f"UNDERRUN read in {read}: expected {want}")
+
+    # A record that completes in 100 is ready for a read or pop in 101 or 102, and the encoder pop follows it.
+    record = pm.Record(pm.Descriptor(0, 1, 0, 0, 1, 7, None, True, 0))
+    record.done_cycle = 100
+    states = [ct.Checker.ready_state(record, cycle) for cycle in (100, 101, 102)]
+    check(states == [0, None, 1], f"head ready of a record completing in 100: {states}")
+    regs.paths[0].records.append(record)
+    check(regs.pop(100, 0) == pm.SLVERR and regs.pop(101, 0)[0] == "either" and regs.pop(102, 0) == pm.OKAY,
+          "encoder pop of a record completing in 100")
 
 
 # TIMING CONSTANTS
@@ -497,6 +531,7 @@ if __name__ == "__main__":
     test_reset_counts()
     test_encoder_reset()
     test_tag_order()
+    test_read_points()
     test_timing_constants()
     test_termination(set(args.groups.split(",")), args.jobs)
     print("FAIL test_model (%d)" % len(failures) if failures else "PASS test_model")
