@@ -12,6 +12,7 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
+IRQ_LAG = 1  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
 
 
 class Mismatch(Exception):
@@ -89,6 +90,8 @@ class Checker:
         self.port_delays_checked = 0
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
+        self.irq_levels = []  # (cycle, level) at every irq pin change
+        self.enables = []     # (cycle, IRQ_ENABLE) from which each value holds
         self.dec.planned_cuts = sorted(self.dec_srst_set | {cycle for cycle, _, _, kind, fields in self.trace
                                                             if kind == "RST" and fields[0] == 0})
 
@@ -104,7 +107,10 @@ class Checker:
 
     # host
     def on_axw(self, cycle, addr, data, resp):
+        enable = self.regs.irq_enable
         result = self.regs.write(cycle, addr, data)
+        if self.regs.irq_enable != enable:
+            self.enables.append((cycle, self.regs.irq_enable))
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
@@ -190,17 +196,38 @@ class Checker:
             return
 
     def on_irq(self, cycle, level):
-        """The irq pin against IRQ_STATUS AND IRQ_ENABLE of the same cycle."""
-        enable = self.regs.irq_enable
+        self.irq_levels.append((cycle, level))
 
-        def irq_check(irq=self.regs.irq):
-            windows = [irq[bit].window(cycle) for bit in range(pm.IRQ_W)]
-            could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
-            must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
-            if could if level else not must:
-                return True, None, None
-            return False, f"irq {int(not level)} (enable {enable:04x})", f"irq {level}"
-        self.defer(cycle, "irq pin", irq_check)
+    def check_irq(self, last_cycle):
+        """The irq pin in every cycle against IRQ_STATUS AND IRQ_ENABLE of that cycle, or up to IRQ_LAG before."""
+        epochs = self.regs.epochs
+        points = {0}
+        for cycle, _ in self.irq_levels + self.enables:
+            points |= {cycle, cycle + IRQ_LAG}
+        for start, _, irq in epochs:
+            points |= {start, start + IRQ_LAG}
+            for log in irq:
+                for first, _, final in log.events:
+                    points |= {first, first + IRQ_LAG, final + 1, final + 1 + IRQ_LAG}
+                for cycle in log.clears:
+                    points |= {cycle, cycle + IRQ_LAG}
+
+        def level_at(history, cycle, default):
+            return next((value for when, value in reversed(history) if when <= cycle), default)
+
+        def expected(cycle):
+            start, _, irq = next((e for e in reversed(epochs) if e[0] <= cycle), epochs[0])
+            enable = level_at([e for e in self.enables if e[0] >= start], cycle, 0)
+            windows = [irq[bit].window(cycle) for bit in range(pm.IRQ_W) if enable >> bit & 1]
+            return any(low > 0 for low, _ in windows), any(high > 0 for _, high in windows)
+
+        for cycle in sorted(p for p in points if 0 <= p <= last_cycle):
+            states = [expected(cycle - lag) for lag in range(IRQ_LAG + 1)]
+            level = level_at(self.irq_levels, cycle, 0)
+            if level and not any(could for _, could in states):
+                self.fail(cycle, "irq pin with no enabled IRQ_STATUS bit set", 0, 1)
+            if not level and all(must for must, _ in states):
+                self.fail(cycle, "irq pin with an enabled IRQ_STATUS bit set", 1, 0)
 
     def readable(self, addr):
         return (addr in (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE,
@@ -377,6 +404,7 @@ class Checker:
             self.enc.hard_reset(cycle)
             self.dec.hard_reset(cycle)
             self.regs.reset(cycle)
+            self.enables.append((cycle, 0))
         else:
             self.dec.rst_release(cycle)
 
@@ -648,6 +676,7 @@ class Checker:
         self.check_decoded()
         if self.plus.get("THROUGHPUT") == "1":
             self.full_rate()
+        self.check_irq(last_cycle)
         for cycle, what, check in sorted(self.deferred, key=lambda item: item[0]):
             ok, expected, got = check()
             if not ok:
