@@ -171,9 +171,10 @@ class Checker:
             head = path.head_record()
             self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
             if path_index:
-                queued = path.queued(cycle)
-                if data & 0xFF not in queued:
-                    self.fail(cycle, what + " queued descriptors", "/".join(map(str, sorted(queued))), data & 0xFF)
+                def queued_check(count=len(path.queue), taken=list(path.taken)):
+                    low, high = path.queued(count, taken, cycle)
+                    return low <= data & 0xFF <= high, f"{low}..{high}" if low != high else low, data & 0xFF
+                self.defer(cycle, what + " queued descriptors", queued_check)
             elif not path.pending() and data & 0xFF:
                 self.fail(cycle, what + " queued descriptors", 0, data & 0xFF)
             return

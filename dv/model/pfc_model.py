@@ -1180,12 +1180,12 @@ class DecoderPath:
         return EncoderPath.open_chain(self, cycle)
 
     def _taken_late(self, cycle, frame):
-        """Last cycle in which a descriptor taken at `cycle` may still count as queued.
+        """Last cycle in which a read may still count a descriptor taken at `cycle` as queued.
 
         A take reaches the queue TAKE_QUEUE cycles after its slot, the slot of the frame's first step for a
-        bind. The extra cycle covers a read that samples the count at the edge of the update.
+        bind, and a read sees that one cycle later or up to SHOW_LAG cycles after that.
         """
-        margin = TAKE_QUEUE + 1
+        margin = TAKE_QUEUE + SHOW_LAG
         if frame is None:
             return cycle + margin
         if frame.steps:
@@ -1202,10 +1202,11 @@ class DecoderPath:
             return None if self.last_bind >= cycle - 4 else True
         return None if len(self.queue) + self.lagging(cycle) >= depth else False
 
-    def queued(self, cycle):
-        """Possible queued-descriptor counts for a read in `cycle`."""
-        count = len(self.queue)
-        return set(range(count, count + self.lagging(cycle) + 1))
+    def queued(self, count, taken, cycle):
+        """Queued-descriptor counts (low, high) for a read in `cycle`, from the queue and takes traced by then."""
+        late = [self._taken_late(slot, frame) for _, slot, frame in taken]
+        surely = sum(1 for last in late if last - SHOW_LAG >= cycle)
+        return count + surely, count + sum(1 for last in late if last >= cycle)
 
     def soft_reset(self, cycle):
         # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
