@@ -591,7 +591,7 @@ class EncoderPath:
         return next((r for r in self.records if not r.popped), None)
 
     def open_chain(self, cycle):
-        """(slot, close cycle) of the chain open at `cycle`, close None while it is still open."""
+        """(slot, close cycle) of the chain last opened by `cycle`, close None while it is still open."""
         accepted = [r for r in self.records if r.desc.push_cycle <= cycle]
         start = max((i for i, r in enumerate(accepted) if r.desc.fresh), default=None)
         if start is None:
@@ -828,23 +828,32 @@ class Registers:
             irq[counter].add(cycle, 1, latest, earliest)
 
     # slot lock
-    def slot_busy(self, slot, cycle, slack=4):
-        """True, False, or None when a frame completed too close to the cycle to tell."""
-        near = False
+    @staticmethod
+    def holds_slot(record, shown):
+        """Whether an accepted record still holds its slot in cycle `shown`: True, False, or None while its
+        completion may or may not show."""
+        if record.done_cycle is None or record.done_cycle > shown:
+            return True
+        last = record.done_cycle + SHOW_LAG if record.done_late is None else record.done_late + 8
+        return None if last > shown else False
+
+    def slot_busy(self, slot, cycle):
+        """The lock that a write or TBL_STATUS read in `cycle` finds, as it is in the cycle before.
+
+        A chain that is still open holds its slot between frames. Once its terminated frame is accepted, that
+        frame's record holds it.
+        """
+        shown = cycle - 1
+        states = []
         for path in self.paths:
-            for record in path.records:
-                if record.desc.slot != slot or record.desc.push_cycle > cycle:
-                    continue
-                if record.done_cycle is None or record.done_cycle >= cycle:
-                    return True
-                if record.done_cycle >= cycle - slack:
-                    near = True
-            chain = path.open_chain(cycle)
-            if chain is not None and chain[0] == slot:
-                if chain[1] is None or chain[1] >= cycle:
-                    return True
-                near = True
-        return None if near else False
+            states += [self.holds_slot(record, shown) for record in path.records
+                       if record.desc.slot == slot and record.desc.push_cycle <= shown]
+            chain = path.open_chain(shown)
+            if chain is not None and chain[0] == slot and chain[1] is None:
+                states.append(True)
+        if True in states:
+            return True
+        return None if None in states else False
 
     def write(self, cycle, addr, data):
         """Apply a write; returns the expected response or None when either is possible."""
