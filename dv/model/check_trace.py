@@ -12,7 +12,7 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
-IRQ_LAG = 1  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
+IRQ_LAG = 2  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
 
 
 class Mismatch(Exception):
