@@ -119,7 +119,8 @@ step index. D0 variable-to-check
 messages need no store, because check t takes them from its own input link.
 
 The platform does not define a read of the word written at the same edge
-(see ``doc/synthesis.rst``), so no store of the processor issues one. When
+(see Synthesis and timing, section Read during write), so no store of the
+processor issues one. When
 M equals m_max the DM read of check t and the write of v(t) name the same
 word. The read is therefore issued from the input link, a cycle before the
 step's own write, and its word waits a cycle in a register. The write in
@@ -169,8 +170,9 @@ step.
 - A dropped read makes that CNU input 0 and the edge's result undelivered.
   A masked edge issues no read, and the mask rule applies to it instead.
 - A dropped write leaves its word unwritten. The check that later reads the
-  word takes whatever the word holds: the message of an earlier bit that
-  used the word, in this code or another, or the power-up contents. The
+  word takes whatever the word holds, which is the message of an earlier
+  bit that used the word (in this code or another) or the power-up
+  contents. The
   result is delivered under the usual rules. The decisions of the bits of
   that check, and through later processors those of their neighbours in
   the same chain, are therefore not defined. Steps whose checks never read
@@ -251,16 +253,16 @@ Make target         num_proc  Engine         Properties                      Res
 
 The induction depth of 26 covers the m_max + P_PROC = 22 cycles from the
 input link to the output link, so every output word in the induction trace
-entered within it. abc pdr did not finish the processor proof in ten
-minutes (frame 25, with the output guarantee still open), because it must
+entered within it. In a side run outside make, abc pdr did not finish
+the processor proof in ten minutes (frame 25, with the output guarantee still open), because it must
 learn the guarantee for every word of the line ring. ``make formal-dproc``
 took 2 minutes 7 seconds on a loaded eight-core machine, ``make
 formal-banks`` 1 minute 2 seconds and ``make formal-deep`` 50 minutes. A
 whole ``make formal JOBS=2``, the queue proofs included, took 1 minute 10
 seconds at 21329f7.
 
-We checked that the proofs are not vacuous with faults applied to copies.
-Without the drop rule in ``pfc_dctl``, and with post-store steering that
+We checked that the proofs are not vacuous by running sby on edited copies
+of the RTL, outside any make target. Without the drop rule in ``pfc_dctl``, and with post-store steering that
 ignores the bank being read, the ``make formal-banks`` task fails with a
 counterexample. With the input assumption cut to one access enable, the
 processor proof fails on a pre-store bank at step 3. With the output link

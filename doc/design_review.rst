@@ -1,11 +1,17 @@
 Design review
 =============
 
-The architecture plan was reviewed against the requirements before design
-work started, and a second review read the plan again later. Reviewers
-worked concrete cases through the plan and reported only faults they could
-show. Each fault below was fixed in the plan or in the specification, and
-the last column names the test or run that covers it.
+We reviewed the architecture plan against the requirements before any
+design work started, and every later plan that changed the architecture got
+a review of its own. Reviewers worked concrete cases through the plan and
+reported only faults they could show. Each fault below was fixed in the
+plan or in the specification, or its row says why not, and the last column
+names the test or run that covers it.
+
+Scenarios, top-level tests, unit testbenches and the Python checks named
+below run in ``make test``, and the proofs in ``make formal``, which CI
+runs. Every other run is named by its make target or script, and none of
+those runs in CI.
 
 First review
 ------------
@@ -27,78 +33,100 @@ First review
      - Stores are addressed by step, not by cycle, and a check result
        reaches its bit only when the check's slot is at most m_max after
        the bit's. Gaps are counted as underruns (see R2-1).
-     - scenarios dec_jitter and dec_pause (every rate, gaps inside chains, exact slots); assertion-free by design, because gaps are legal
+     - Scenarios ``dec_jitter`` and ``dec_pause`` (every rate, gaps inside
+       chains, exact slots). No assertion forbids a gap, because R2-1 made
+       gaps legal.
    * - DR-2
      - A reset or an overrun drops a few beats, and every later frame binds
        to shifted data.
      - critical
      - Info frames bind to the data after TLAST, with fill and excess drop.
        LLR frames bind by the tag at a frame start.
-     - scenarios enc_mix (TLAST early and late), dec_overrun and dec_binding
+     - Scenarios ``enc_mix`` (TLAST early and late), ``dec_overrun`` and
+       ``dec_binding``.
    * - DR-3
      - After a reset with every processor full, RAM delay lines return the
        aborted frames' control bits, which complete twice or leave as X.
      - major
      - Control bits ride in reset flops or are gated by fill counters that
        every reset clears.
-     - tb_pfc_dec_core and tb_pfc_time (resets with every processor full), scenario dec_reset; make gate-reset on the layout netlist (every control output known from the release of rst_n, no stream traffic)
+     - tb_pfc_dec_core and tb_pfc_time (resets with every processor
+       full) and scenario ``dec_reset``. ``make gate-reset`` starts the
+       layout netlist from X and checks every control output after
+       ``rst_n`` is released, with no stream traffic.
    * - DR-4
      - The host reads completions late and a decoded frame's record is
        lost.
      - major
      - A descriptor is accepted only when its completion entry can be
        reserved.
-     - tb_pfc_sched, scenario regs_tables
+     - tb_pfc_sched, scenario ``regs_tables``, and the completion-queue
+       proofs of ``formal-queues``.
    * - DR-5
      - Encoder markers on a fixed-delay line land on the wrong beat when
        the modem stalls.
      - major
      - Markers and tags ride in the step struct, and the packed streams
        carry per-half flags.
-     - tb_pfc_rmtx, scenarios enc_markers and enc_backpressure (latency of every beat)
+     - tb_pfc_rmtx, and scenarios ``enc_markers`` and
+       ``enc_backpressure`` with the latency of every beat.
    * - DR-6
      - The active count changes between continuous frames, and the new
        processors read stale memory.
      - major
      - The count is sampled at a fresh start only.
-     - scenario dec_active
+     - Scenario ``dec_active``.
    * - DR-7
      - Masks counted from the frame start let short continuous frames
        reach the previous chain.
      - major
      - Masks count steps since the chain's fresh start.
-     - scenarios dec_active and dec_binding, tb_pfc_dec_core
+     - Scenarios ``dec_active`` and ``dec_binding``, tb_pfc_dec_core.
    * - DR-8
      - A residual error leaves the syndrome former nonzero, and the next
        frame reports phantom unsatisfied checks.
      - minor
      - The syndrome former and the encoder state clear at every fresh
        start.
-     - tb_pfc_dout, scenario dec_residual
+     - tb_pfc_dout, scenario ``dec_residual``.
    * - DR-9
      - A one-stage offset min-sum misses 333 MHz, and without a bypass the
        processor needs P_PROC = 13, which breaks the 1,700-cycle budget.
      - critical
      - Two-stage check node, mandatory CN-to-VN bypass, P_PROC at most 9.
-     - latency: sv_regs and every decoded beat of the decoder scenarios (L = 1616); timing: syn/synth.sh pfc_syn_dproc gives +1,596 ps at the slow corner after synthesis, and no failing endpoint of make synth at 9adbc25 lies in a processor
+     - L is checked by the top-level test ``regs`` and on every decoded
+       beat of the decoder scenarios. Timing is checked by
+       ``syn/synth.sh pfc_syn_dproc`` and ``make synth`` (see Synthesis
+       and timing, sections Decoder processor and Full build).
    * - DR-10
      - Forming the posterior first and then subtracting each message is
        too slow.
      - minor
      - Each outgoing message is formed directly from lambda and the other
        two messages.
-     - syn/synth.sh pfc_syn_dproc (worst path in the first check-node stage, the VNU passes)
+     - ``syn/synth.sh pfc_syn_dproc``, whose worst path lies in the
+       first check-node stage, not in the VNU.
    * - DR-11
      - The head and tail budget was 48 cycles, the arithmetic gives 56.
      - minor
      - Corrected.
-     - sv_regs (LAT_DEC against the formula)
+     - Top-level test ``regs`` (LAT_DEC against the formula).
    * - DR-12
      - The host rewrites a slot between two continuous frames, and the
        chain continues under new tables.
      - major
      - A slot used by an open chain is locked.
-     - top-level test tables, scenario regs_tables
+     - Top-level test ``tables``, scenario ``regs_tables``.
+
+Post-store depth
+----------------
+
+The first review disagreed on the number of post-store banks per edge
+class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
+because a bit two windows back is read three cycles before the first
+possible write of the newer bit. Decoder core, section "Post store
+steering", gives the argument, and the post-store bank assertions of
+``formal-banks`` check it.
 
 Second review
 -------------
@@ -117,11 +145,11 @@ Second review
        for its fixed slot, so the rest of the chain is decoded from zero
        LLRs.
      - critical
-     - A step's slot follows the arrival of its LLRs, s(k) = max(a(k),
-       s(k-1)+1). Late check results are dropped by the slot rule, so only
-       bits near the pause lose messages. The wait field reports the
-       extra delay.
-     - scenario dec_pause
+     - A step's slot follows the arrival of its LLRs, as the
+       specification's "Step slots" gives it. Late check results are
+       dropped by the slot rule, so only bits near the pause lose
+       messages. The wait field reports the extra delay.
+     - Scenario ``dec_pause``.
    * - R2-2
      - An LLR frame dropped for want of a descriptor leaves that
        descriptor to bind to the next frame, and every later frame is
@@ -130,14 +158,14 @@ Second review
      - The encoder sends the descriptor tag at each frame start, and the
        decoder binds only on a matching tag, completing skipped
        descriptors as lost.
-     - scenario dec_binding
+     - Scenario ``dec_binding``.
    * - R2-3
      - At rate 2/3 the first step of a back-to-back fresh frame claims the
        cycle of the previous frame's last step.
      - major
      - The slot rule serializes every step after its predecessor, across
        frames and chains.
-     - scenario dec_rate23
+     - Scenario ``dec_rate23``.
    * - R2-4
      - Filling a short LLR frame with erasures takes the next frame's
        cycles, and the radio cannot stall.
@@ -145,28 +173,28 @@ Second review
      - A short LLR frame ends at its last complete step and is closed with
        TLAST and err. Phase continuity of the chain uses the descriptor
        length.
-     - scenario dec_binding, tb_pfc_rmrx
+     - Scenario ``dec_binding``, tb_pfc_rmrx.
    * - R2-5
      - After one sink stall the output FIFO delays every later marker of a
        continuous chain, unseen by the latency register.
      - major
      - Every decoded beat reports its extra delay in the wait field of
        TUSER, so the port delay is LAT_DEC_PORT plus wait.
-     - scenarios dec_sink_stall and dec_sink_throttle
+     - Scenarios ``dec_sink_stall`` and ``dec_sink_throttle``.
    * - R2-6
      - With T = 3 every pair of pre-store edges shares a phase, so ten
        banks cannot hold the code.
      - major
      - Twelve pre-store banks. The bank map is an edge coloring of a
        multigraph of degree 8, which twelve colors always cover.
-     - dv/tests/test_tables.py (ten and eleven banks fail, twelve succeed)
+     - ``test_tables.py`` (ten and eleven banks fail, twelve succeed).
 
 Test path, storage and timing review
 ------------------------------------
 
 A later review read the second-phase plan (test path, table storage, the
 split of the LLR input and the port timing) against the requirements and
-this specification.
+the specification.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +215,12 @@ this specification.
      - The first stage only splits beats into halves with their TUSER and
        arrival cycle. Steps are assembled and depunctured after binding,
        with the bound descriptor's rate.
-     - scenarios dec_rate_cycle and small_dec_rate_cycle (lost frames followed by frames of another rate, short frames back to back through every rate), and bist_faults, small_bist_faults and lanes1_bist_faults (lost descriptors in a PRBS loopback), all bit-exact against the model with constant latency
+     - Scenarios ``dec_rate_cycle`` and ``small_dec_rate_cycle`` (lost
+       frames followed by frames of another rate, short frames back to
+       back through every rate), and ``bist_faults``,
+       ``small_bist_faults`` and ``lanes1_bist_faults`` (lost descriptors
+       in a PRBS loopback), all bit-exact against the model with constant
+       latency.
    * - DR-14
      - A register slice at decoded out fixes a beat's wait before the beat
        is first offered, so after a long sink stall the marker is placed
@@ -198,7 +231,12 @@ this specification.
      - Register stages after the output FIFO count as FIFO entries, and
        the wait runs until the first offer. Information TREADY comes from
        a registered term for "the encoder can take a beat next cycle".
-     - scenarios dec_sink_stalls and small_dec_sink_stalls (sink stalls of 1, 10 and 100 cycles at many beat phases, some long enough to overflow), enc_nodesc_reset and small_enc_nodesc_reset (information offered with no descriptor and through a soft reset in a tail)
+     - Scenarios ``dec_sink_stalls`` and ``small_dec_sink_stalls`` (sink
+       stalls of 1, 10 and 100 cycles at many beat phases, some long
+       enough to overflow), tb_pfc_dout (overflow at the specified
+       occupancy), and ``enc_nodesc_reset`` and
+       ``small_enc_nodesc_reset`` (information offered with no descriptor
+       and through a soft reset in a tail).
    * - DR-15
      - A self-synchronizing PRBS checker stays locked over a dropped frame
        and charges its errors to the next good frame. At one lane it never
@@ -208,7 +246,11 @@ this specification.
        the tag. The checker loads the same state at every sof from the
        decoded tag, and a frame closed early counts as errored without bit
        errors for its missing steps.
-     - scenarios bist_faults, small_bist_faults and lanes1_bist_faults (lanes 32, 4 and 1): output FIFO overflow, lost descriptors and short frames in a PRBS loopback, with compared bits, bit errors and errored frames equal to the model's
+     - Scenarios ``bist_faults``, ``small_bist_faults`` and
+       ``lanes1_bist_faults`` (lanes 32, 4 and 1) with output FIFO
+       overflow, lost descriptors and short frames in a PRBS loopback. The
+       compared bits, bit errors and errored frames must equal the
+       model's.
    * - DR-16
      - A noise generator fixed at 64 samples per cycle is several times
        the cell budget of the 4-lane layout build, and mapping arrays to
@@ -216,7 +258,10 @@ this specification.
      - major
      - The generator makes 2L samples per cycle, and its synthesis
        estimate is part of the layout budget.
-     - make synth-layout with the cell count by unit; the noise generator is 35,980 of 166,067 cells at 4 lanes, and the build is over its 60,000-cell budget (see the synthesis note)
+     - ``make synth-layout``, cells by unit. DR-18 replaced the
+       60,000-cell check of the whole build with a limit per layout block,
+       and the noise generator's own cell aim is missed (see Noise
+       generator, section Limitations).
    * - DR-17
      - Each reader's table copy holds only its own fields, so host
        read-back of a TMASK word from the scheduler's copy returns zero,
@@ -225,22 +270,14 @@ this specification.
      - major
      - A full copy for the host is written beside the reader copies and
        serves every read-back.
-     - scenarios tables_traffic and small_tables_traffic (every word of both slots read back while both paths run), tb_pfc_tbl
-
-Post-store depth
-----------------
-
-The first review disagreed on the number of post-store banks per edge
-class. The processor pipeline settles it at K = 3 with A = m_max/2 words,
-because a bit two windows back is read three cycles before the first
-possible write of the newer bit. The argument is in the decoder note under
-"Post store steering".
+     - Scenarios ``tables_traffic`` and ``small_tables_traffic`` (every
+       word of both slots read back while both paths run), tb_pfc_tbl.
 
 Closure review
 --------------
 
-A last review read the closure plan (area, timing, layout and proofs)
-against the requirements, this specification and the RTL as built.
+A review read the closure plan (area, timing, layout and proofs) against
+the requirements, the specification and the RTL as built.
 
 .. list-table::
    :header-rows: 1
@@ -259,9 +296,10 @@ against the requirements, this specification and the RTL as built.
      - The layout build is placed and routed block by block at its own
        parameters, from one configuration and one SDC, as the requirements
        allow past 40,000 cells. No block may exceed 55,000 cells.
-     - ``make pnr`` (block tops in ``syn/pnr``), with the cells and the
-       routed figures by block in the synthesis note; not every block has
-       been routed
+     - ``make pnr`` with the block tops of ``syn/pnr``, and the cells of
+       every block after synthesis from ``make pnr PNR_STEP=synth``. Every
+       block has been routed clean at both corners, but not every block on
+       the final RTL (see Synthesis and timing, section Layout results).
    * - DR-19
      - The LLR-input loop is cut with candidates chosen by the registered
        consume count alone. Two halves can be a running rate-1/2 frame
@@ -270,18 +308,16 @@ against the requirements, this specification and the RTL as built.
        must close short in the first case and the idle input must bind in
        the second, which a count cannot tell apart.
      - critical
-     - Planned: the frame state that decides a close or a bind is
-       registered with the candidate outcomes, and each half carries its
-       distance to the next frame start, so a drop run is one lookup. Built
-       so far: the beat control words sit in the buffer RAM, and the drop
-       runs, lost-descriptor lookups and overrun outcomes are worked out
-       for every consume count in advance and only selected, which leaves a
-       shorter loop that still closes in one cycle (see the synthesis note).
-       No candidate is chosen by the count alone.
-     - scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
+     - The beat control words sit in the buffer RAM. The drop runs,
+       lost-descriptor lookups and overrun outcomes are worked out on the
+       registered window for every consume count and only selected, so no
+       candidate is chosen by the count alone. A drop run is a lookup of
+       one-hot frame starts rather than the per-half distance of the plan.
+       The loop that remains still closes in one cycle.
+     - Scenarios ``dec_close_bind`` and ``small_dec_close_bind``,
        tb_pfc_rmrx on 64 seeds (``consume_two``, ``consume_two_jitter``),
-       and ``pfc_syn_rmrx`` at the layout configuration and at 32 lanes,
-       whose slack is given run by run in the synthesis note
+       and ``syn/synth.sh pfc_syn_rmrx`` at the layout configuration and
+       at 32 lanes.
    * - DR-20
      - A forwarding register on the DM store returns v(t)'s message where
        check t needs v(t-M) when M equals m_max. A line ring that reads one
@@ -289,11 +325,11 @@ against the requirements, this specification and the RTL as built.
      - major
      - The DM store is read at the processor's input link, which meets its
        write only for M = 1 or m_max + 1. A line ring keeps its depth and
-       adds one register stage. The wrappers return X on a read of the
-       word written at the same edge.
-     - scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
+       adds one register stage. In simulation the wrappers return X on a
+       read of the word written at the same edge.
+     - Scenarios ``dec_mmax_chain``, ``small_dec_mmax_chain``,
        ``lanes1_dec_mmax_chain`` and ``m64_dec_mmax_chain`` (M = m_max at
-       every CI build), tb_pfc_ram
+       every CI build), tb_pfc_ram.
    * - DR-21
      - A bank proof of a later processor with a free control word assumes
        away the path it must cover, because that word comes from the
@@ -302,11 +338,11 @@ against the requirements, this specification and the RTL as built.
      - On pfc_dproc alone, the controller's guarantee is assumed of a
        valid input word and asserted of the output word, which with the
        controller-to-processor-0 proof covers the chain by induction.
-     - ``formal-dproc`` of ``make formal`` (k-induction, unbounded, at
-       lanes 1 and m_max 16) with ``formal-banks`` from the controller
-       into processor 0, and the same guarantee as the ``a_in_guarantee``
-       and ``a_out_guarantee`` assertions of pfc_dproc in every decoder
-       simulation
+     - ``formal-dproc`` (k-induction, unbounded, at lanes 1 and m_max 16)
+       with ``formal-banks`` from the controller into processor 0. The
+       same guarantee is checked by the ``a_in_guarantee`` and
+       ``a_out_guarantee`` assertions of pfc_dproc in every decoder
+       simulation.
    * - DR-22
      - Smaller queue depths in the layout build push the output FIFO below
        the 512-bit macro threshold, so it costs about 850 cells more in
@@ -314,17 +350,18 @@ against the requirements, this specification and the RTL as built.
      - minor
      - Only queues already in flops may be made smaller. No depth was
        changed.
-     - ``make pnr PNR_STEP=synth`` cell counts by block
+     - ``make pnr PNR_STEP=synth``, cells by block.
 
 LLR-input rebuild review
 ------------------------
 
 A review read the plan to rebuild the LLR input around control records and
-LLRs read by index, against the requirements, this specification and the
+LLRs read by index, against the requirements, the specification and the
 LLR input as built. The half store, the registered look-aheads and the
-registered end predicates are built. The frame-start queue with its jumps
-is not, so DR-23 and DR-24 describe faults of a part that does not exist
-yet, and their tests run against the window design that remains.
+registered end predicates were built as planned. The frame-start queue of
+the plan was not. Frame starts stay in the window with their tags, and
+those of the beats in the buffer RAM are kept per RAM word
+(``pfc_rmrx_fsq``), so the fixes of DR-23 to DR-25 are given as built.
 
 .. list-table::
    :header-rows: 1
@@ -355,9 +392,10 @@ yet, and their tests run against the window design that remains.
        because tags follow the queue order. A lost take that only the
        frame start behind a stale run reveals still waits for that frame
        start in the window and can cost the slot.
-     - tb_pfc_rmrx (``stale_lost_*`` and ``bind_stale_packed`` pass;
-       ``stale_bursts_packed`` and ``stale_bursts_jitter`` fail on some
-       seeds and are listed as known issues)
+     - tb_pfc_rmrx (``stale_lost_*``, ``bind_stale_packed``,
+       ``stale_bursts_packed`` and ``stale_bursts_jitter``), and scenarios
+       ``small_dec_stale_lost``, ``small_dec_stale_burst`` and their
+       ``lanes1_`` versions, checked on slot, wait and UNDERRUN.
    * - DR-24
      - A small frame-start queue. One-step frames at rate 2/3 can be a
        single half, two can arrive in a beat, and about 40 frame starts
@@ -367,18 +405,19 @@ yet, and their tests run against the window design that remains.
      - The frame starts are kept per word of the buffer RAM, two per word,
        so none can be lost. Frame starts in the window ride with their
        halves.
-     - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``), binds
-       and DEC_LOST checked against the model
+     - tb_pfc_rmrx (``half_frames_packed``, ``half_frames_paced``) and
+       scenarios ``small_dec_half_frames`` and ``lanes1_dec_half_frames``,
+       with binds and DEC_LOST checked against the model.
    * - DR-25
      - A 40-bit control record with tag, arrival and compare bits in a
        16-entry window takes well over 10,000 cells at 4 lanes once the
        decision, binding and issue logic are added.
      - major
      - Arrival and marker moved beside the LLRs into the half store and
-       are read by index. The tag still rides in the window until the
-       frame-start queue is built.
+       are read by index. The tag still rides in the window, because the
+       frame-start queue was not built.
      - ``syn/synth.sh pfc_syn_rmrx`` at the layout configuration, with
-       cells by submodule (22,138 cells, the aim of 10,000 not met)
+       cells by submodule. The aim of 10,000 cells is missed.
    * - DR-26
      - An overrun decided on the occupancy registered before this cycle's
        release drops a beat that arrives while the step in the slot before
@@ -388,10 +427,11 @@ yet, and their tests run against the window design that remains.
        keeps the beat only when this cycle's consume reaches the end of
        its oldest beat (window entry 0 or 1), so the capacity is
        unchanged and the drop reaches no input of the window shift.
-     - tb_pfc_rmrx (``capacity_paced``, ``capacity_packed``), which fail
-       unless a beat is kept at the capacity edge, and ``capacity_limit``,
-       where a frame behind one lost descriptor fewer than the buffer depth
-       keeps every beat and one more drops exactly one
+     - tb_pfc_rmrx with ``capacity_paced`` and ``capacity_packed``, which
+       fail unless a beat is kept at the capacity edge, and
+       ``capacity_limit``, where a frame behind one lost descriptor fewer
+       than the buffer depth keeps every beat and one more drops exactly
+       one.
    * - DR-27
      - Need-v registered only for the bound frame's next two steps and the
        head's first step. Whether the first step of a two-step rate-2/3
@@ -403,20 +443,25 @@ yet, and their tests run against the window design that remains.
        and assertions check every copy against the table.
      - tb_pfc_rmrx (``two_steps_packed_*``, ``two_steps_paced_*``, and
        ``two_step_slots_packed_*`` and ``two_step_slots_paced_*`` with
-       every rate bound in both code slots), and the
-       cone check of ``make elab`` that no bit of the code parameters
-       (period and puncture patterns) reaches the consume count, the next
-       window or the takes
+       every rate bound in both code slots). The cone check of ``make
+       elab`` shows that no bit of the code parameters reaches the consume
+       count, the next window or the takes.
 
 Release review of the LLR input
 -------------------------------
 
 A review read the plan for the last LLR-input changes before release (the
 count window at a decoder soft reset, pinned comparison slots, stale runs,
-tag order and the split of the decoder core for layout). It also checked
-and held three points: the lookahead on the arrival-stage beat is in time
-for a lost take in slot c, OVERRUN at a take lies inside the window, and a
-second soft reset shortly after the first opens no new case.
+tag order and the split of the decoder core for layout). It checked and
+held these points:
+
+- The lookahead on the arrival-stage beat is in time for a lost take in
+  slot c.
+- OVERRUN at a take lies inside the count window.
+- A second soft reset shortly after the first opens no new case.
+- The processor links are registered on the sending side.
+
+Its findings are below.
 
 .. list-table::
    :header-rows: 1
@@ -435,12 +480,13 @@ second soft reset shortly after the first opens no new case.
        Comparing at c drops F for want of a descriptor, and comparing in
        the slot before F's first step binds F to D.
      - major
-     - Every comparison has a slot of its own. The first runs in
-       max(c, t + 1) with t the slot of the last take, the next ones in
-       consecutive slots, and the result takes effect in the next slot. A
-       pushed descriptor takes part from the comparison of slot e + 4.
-     - tb_pfc_rmrx and a top scenario with the push at every edge from
-       c - 2 to c + 10 against a held backlog, checked by the model
+     - Every comparison of a frame start has a slot of its own, and a
+       pushed descriptor has a first comparison slot. The specification
+       states both, in "Binding LLR frames" and "Step slots".
+     - tb_pfc_rmrx (``pinned_push``, with the push at every edge from
+       c - 6 to c + 10 against a held backlog) and scenarios
+       ``small_dec_push_edge`` and ``lanes1_dec_push_edge`` (edges c - 4
+       to c + 10), checked by the model.
    * - DR-29
      - A count window equal to the pipeline depth. Six lost descriptors
        are queued and frame F, which has none, reaches an idle input at
@@ -449,12 +495,15 @@ second soft reset shortly after the first opens no new case.
        has flushed.
      - major
      - The window W covers the input's whole lag from the discard that
-       the rule gives, lost takes included, and the specification states
-       it once.
-     - top scenario with a decoder soft reset at every offset up to W + 2
-       after a frame start with no descriptor, behind 1, 4 and
-       dec_desc_depth lost descriptors, with counts between the model's
-       bounds inside the window and exact outside it
+       the rule gives, lost takes included. The specification states it
+       once, in "Interrupts and counters".
+     - Scenarios ``small_dec_nodesc_window`` and
+       ``lanes1_dec_nodesc_window``, with a decoder soft reset at every
+       offset from 0 to n + W + 4 cycles after a frame start with no
+       descriptor behind n = 1, 4 and dec_desc_depth lost descriptors. Counts must
+       lie between the model's bounds inside the window and be exact
+       outside it. tb_pfc_rmrx checks every count against the window in
+       every scenario (``soft_reset`` and ``count_lag`` aim at it).
    * - DR-30
      - An encoder soft reset worded as for the decoder. Coded beat b ends
        frame P in half 0 and holds all of a one-half frame Q in half 1, P
@@ -465,8 +514,10 @@ second soft reset shortly after the first opens no new case.
      - The encoder rule is stated by completion cycle. A record that
        completes in the reset's first cycle or earlier is kept, so Q is
        aborted.
-     - top scenario with the reset at b, b+1 and b+2 for that beat,
-       records checked by the model
+     - tb_pfc_rmtx (``two_ends_case``, resets first read at b, b + 1 and
+       b + 2), and scenarios ``small_enc_srst_two_ends`` and
+       ``lanes1_enc_srst_two_ends`` (b - 3 to b + 4), with the records
+       checked by the model.
    * - DR-31
      - Tags that do not increase. The queue holds Y = 100 then Z = 50,
        and the buffer holds frames P (100), S (40) and G (50) during a
@@ -476,8 +527,10 @@ second soft reset shortly after the first opens no new case.
      - minor
      - pfc_sched refuses a decoder push whose tag is not 1 to 32767 ahead
        of the previous accepted one, and counts it in DESC_REFUSED.
-     - tb_pfc_sched and a top test with refused out-of-order pushes and
-       the traffic behind them, checked by the model
+     - tb_pfc_sched, the top-level tests ``small_tag_order`` and
+       ``lanes1_tag_order``, and scenarios ``small_dec_tag_order`` and
+       ``lanes1_dec_tag_order`` with refused out-of-order pushes and the
+       traffic behind them, checked by the model.
    * - DR-32
      - The processor link between split layout blocks. The DM-store read
        address runs from a processor's input link straight to a macro
@@ -488,6 +541,6 @@ second soft reset shortly after the first opens no new case.
      - minor
      - If the decoder core is split for layout, the link is timed across
        the two routed blocks.
-     - ``make pnr BLOCK=pfc_dproc`` and ``make pnr BLOCK=pfc_dec_head``,
-       and ``make pnr-link``, which times both routed blocks together
-       with their parasitics
+     - ``make pnr BLOCK=pfc_dproc``, ``make pnr BLOCK=pfc_dec_head`` and
+       ``make pnr-link``, which times both routed blocks together with
+       their parasitics.

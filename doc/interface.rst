@@ -15,20 +15,20 @@ Build parameters
 
 One configuration struct (``pfc_cfg_t`` in ``pfc_pkg``) sets the build.
 
-=================  =======  ======  ==========================================
-Field              Default  Layout  Meaning
-=================  =======  ======  ==========================================
-``lanes``          32       4       lockstep lanes (1 to 32)
-``num_proc``       12       2       decoder processors (1 to 12)
-``m_max``          128      32      largest code memory, a power of two
-``t_max``          64       16      largest period, min(64, m_max/2)
-``n_pre_banks``    12       12      pre-store banks per processor
-``enc_desc_depth`` 8        8       encoder descriptor queue entries
-``dec_desc_depth`` 8        8       decoder descriptor queue entries
-``cmpl_depth``     16       16      completion entries per path
-``llr_buf_depth``  16       16      LLR input buffer, in beats
-``out_fifo_depth`` 64       64      decoded output FIFO, in steps
-=================  =======  ======  ==========================================
+==================  =======  ======  ==========================================
+Field               Default  Layout  Meaning
+==================  =======  ======  ==========================================
+``lanes``           32       4       lockstep lanes (1 to 32)
+``num_proc``        12       2       decoder processors (1 to 12)
+``m_max``           128      32      largest code memory, a power of two
+``t_max``           64       16      largest period, min(64, m_max/2)
+``n_pre_banks``     12       12      pre-store banks per processor
+``enc_desc_depth``  8        8       encoder descriptor queue entries
+``dec_desc_depth``  8        8       decoder descriptor queue entries
+``cmpl_depth``      16       16      completion entries per path
+``llr_buf_depth``   16       16      LLR input buffer, in beats
+``out_fifo_depth``  64       64      decoded output FIFO, in steps
+==================  =======  ======  ==========================================
 
 We write L for ``lanes``, and a half is L bits (or L LLRs) of a packed beat.
 
@@ -164,7 +164,9 @@ Word index               Name        Fields
                                      [14:12] log2 W, [22:16] q
 =======================  ==========  =======================================
 
-Bits above the stored width of a field read as zero. Word 0x103 + 4 phi and
+A word reads back as it was written, with the bits above the stored width
+of each field at zero. The table RAM is not cleared by ``rst_n``, so a word
+that has not been written since power-up reads an undefined value. Word 0x103 + 4 phi and
 every index not listed is reserved: a write to it is refused with SLVERR.
 
 Pre-store bank map
@@ -187,30 +189,30 @@ Ports
 One clock and one active-low asynchronous reset. All streams are AXI4-Stream
 and transfer on TVALID and TREADY high at a rising edge.
 
-========================  ======  ===========  ================================
-Port                      Dir     Width        Notes
-========================  ======  ===========  ================================
-``clk``                   in      1            333 MHz in the reference flow
-``rst_n``                 in      1            asynchronous assert, synchronous release outside
-``s_axil_*``              in/out  32-bit data  AXI4-Lite slave, 16-bit address
-``irq``                   out     1            OR of IRQ_STATUS AND IRQ_ENABLE
-``s_info_tdata``          in      L            one information step
-``s_info_tuser``          in      1            marker
-``s_info_tlast``          in      1            last information step of a frame
-``s_info_tvalid/tready``  in/out  1            backpressured
-``m_coded_tdata``         out     2L           two halves, half 0 in the low bits
-``m_coded_tuser``         out     39           packed-stream TUSER
-``m_coded_tlast``         out     1            beat holds a frame's last bit
-``m_coded_tvalid/tready`` out/in  1            backpressure from the modem
-``s_llr_tdata``           in      2L x 6       LLR j in bits [6j+5:6j]
-``s_llr_tuser``           in      39           packed-stream TUSER
-``s_llr_tlast``           in      1            beat holds a frame's last LLR
-``s_llr_tvalid``          in      1            no TREADY; the radio cannot stall
-``m_dec_tdata``           out     L            one decoded step
-``m_dec_tuser``           out     31           decoded-stream TUSER
-``m_dec_tlast``           out     1            last beat of a frame
-``m_dec_tvalid/tready``   out/in  1            from the output FIFO
-========================  ======  ===========  ================================
+=========================  ======  ===========  ================================
+Port                       Dir     Width        Notes
+=========================  ======  ===========  ================================
+``clk``                    in      1            333 MHz in the reference flow
+``rst_n``                  in      1            asynchronous assert, synchronous release outside
+``s_axil_*``               in/out  32-bit data  AXI4-Lite slave, 16-bit address
+``irq``                    out     1            OR of IRQ_STATUS AND IRQ_ENABLE
+``s_info_tdata``           in      L            one information step
+``s_info_tuser``           in      1            marker
+``s_info_tlast``           in      1            last information step of a frame
+``s_info_tvalid/tready``   in/out  1            backpressured
+``m_coded_tdata``          out     2L           two halves, half 0 in the low bits
+``m_coded_tuser``          out     39           packed-stream TUSER
+``m_coded_tlast``          out     1            beat holds a frame's last bit
+``m_coded_tvalid/tready``  out/in  1            backpressure from the modem
+``s_llr_tdata``            in      2L x 6       LLR j in bits [6j+5:6j]
+``s_llr_tuser``            in      39           packed-stream TUSER
+``s_llr_tlast``            in      1            beat holds a frame's last LLR
+``s_llr_tvalid``           in      1            no TREADY; the radio cannot stall
+``m_dec_tdata``            out     L            one decoded step
+``m_dec_tuser``            out     31           decoded-stream TUSER
+``m_dec_tlast``            out     1            last beat of a frame
+``m_dec_tvalid/tready``    out/in  1            from the output FIFO
+=========================  ======  ===========  ================================
 
 AXI4-Lite signals are ``awaddr[15:0]``, ``awprot``, ``awvalid``,
 ``awready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``,
@@ -512,6 +514,16 @@ in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
 whose step a soft reset flushes before that cycle is not counted.
 
+An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1,
+so the first read that returns it is one whose RVALID is first asserted at
+the edge that ends cycle c + 1. DEC_LOST counts in the cycle in which the
+lost record completes. CORRECTED and UNSAT add a decoder record's counts in
+the cycle in which it completes, and aborted and lost records add nothing.
+ENC_FRAMES and DEC_FRAMES, with ENC_DONE and DEC_DONE, count one record per
+cycle in completion order. Each record counts in the first cycle after its
+completion that no earlier record of its path has taken, so the records
+that a soft reset aborts together count in consecutive cycles.
+
 NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
 discards it. The slot rule places the discard of a dropped beat in the cycle
 in which the beat is taken, when it is dropped on arrival, and otherwise in
@@ -679,7 +691,7 @@ runs in slot max(c - 1, t). A comparison that finds the head lost completes
 that descriptor in the next slot, and F's next comparison runs in that slot
 against the next descriptor. The comparison that finds a match or no
 descriptor is F's last. A take in slot s reaches the descriptor queue in
-cycle s + 3, and a lost record completes in cycle s + 4. A decoder soft
+cycle s + 3, and a lost record completes in cycle s + 3. A decoder soft
 reset whose first cycle is s + 3 or earlier cancels the take, and the
 descriptor is aborted with the others. DEC_LOST does not count a cancelled
 take. This adds four rules to the slot
@@ -776,7 +788,15 @@ aborts every other reserved record, even if its last beat was taken. When a
 beat taken at edge b ends two frames and ENC_SRST first reads 1 in cycle
 b + 1, the first frame completes and the second is aborted. A
 decoder record completes in the cycle after the output FIFO write of its
-frame's last step. A decoder soft reset aborts every record whose last step
+frame's last step. The record of a frame with no complete step, and of a
+frame whose end a close notice carries, completes in the cycle after that
+notice reaches the output FIFO write stage, which is the cycle in which a
+step of the notice's slot would complete it. Every aborted record of a
+path completes in the cycle in which the path's soft-reset bit first reads
+1. A record that completes in cycle c is complete in every view from cycle
+c + 1. If every earlier record of its path has been popped, its ready bit
+and record words show it and a pop takes it from that cycle on, and a
+table slot that it names is no longer held by it. A decoder soft reset aborts every record whose last step
 has not been written when DEC_SRST first reads 1, because no FIFO write
 takes place while DEC_SRST is 1. A record whose last step was written in
 the cycle before completes as usual, in the first cycle of the reset.
@@ -792,8 +812,10 @@ LLR buffer full        OVERRUN         beat dropped, frame ends short,
 LLRs with no           NO_DESC         beats dropped to the next frame start
 descriptor
 gap inside a chain     UNDERRUN        decoded with the slot rule
-short input frame      ENC_/DEC_SHORT  encoder fills, decoder ends early
-long input frame       ENC_/DEC_LONG   excess dropped
+short input frame      ENC_SHORT,      encoder fills, decoder ends early
+                       DEC_SHORT
+long input frame       ENC_LONG,       excess dropped
+                       DEC_LONG
 refused descriptor     DESC_REFUSED    SLVERR
 locked slot write      SLOT_LOCKED     SLVERR, tables unchanged
 bank conflict          BANK_CONFLICT   the higher-numbered access is dropped
@@ -1019,13 +1041,13 @@ Each stream has a CRC-32 as in IEEE 802.3 (polynomial 0x04C11DB7, reflected
 input and output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), which is
 the value ``zlib.crc32`` gives. The signature covers the TDATA of every
 beat taken since the last clear (or reset) while CRC_EN was set, as one
-byte string in the order the beats were taken. A beat gives ceil(W/8) bytes
-where W is the TDATA width, with byte j = TDATA[8j+7:8j] and the bits above
-W in the last byte zero. TUSER and TLAST are not covered. A signature with
+byte string in the order the beats were taken. A beat gives ceil(B/8) bytes
+where B is the TDATA width, with byte j = TDATA[8j+7:8j] and the bits above
+B in the last byte zero. TUSER and TLAST are not covered. A signature with
 no beats reads 0x00000000.
 
 ==============  =================================  ========  ====  ====  ====
-Register        Beats taken                        W         L=1   L=4   L=32
+Register        Beats taken                        B         L=1   L=4   L=32
 ==============  =================================  ========  ====  ====  ====
 BIST_CRC_INFO   ``tx_info`` handshake              L         1     1     4
 BIST_CRC_CODED  ``tx_coded`` handshake             2L        1     1     8

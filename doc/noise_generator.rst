@@ -58,7 +58,8 @@ where the masks are random 32-bit constants of the generated package (64
 streams). The forced bit keeps every component above its forbidden range
 (below 2, 8 and 16), and it is a different bit in each component, so no two
 seeds give the same streams. Each stream starts at an unrelated point of
-the period, and the test checks that no two streams are correlated. The
+the period, and the SciPy test checks that no correlation between two
+streams reaches 0.05. The
 states have no reset. Instead the first clock edge after a reset loads seed
 0, so that no state flip-flop needs a set or reset pin.
 
@@ -158,8 +159,9 @@ the output never leaves 16 bits and no saturation stage is needed.
 Widths
 ------
 
-Two targets set every width: each segment within one LSB (2^-11) of
-``norm.ppf``, and the sample variance within 1% of the programmed value.
+Two targets set every width. Each segment must lie within one LSB
+(2^-11) of ``norm.ppf``, and the sample variance within 1% of the
+programmed value.
 We took the smallest table widths that meet the first, and gave the scale
 stage a small share of the second.
 
