@@ -12,7 +12,7 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
-IRQ_LAG = 2  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
+IRQ_LAG = 1  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
 
 
 class Mismatch(Exception):
@@ -257,16 +257,15 @@ class Checker:
     def ready_state(record, cycle, early=2):
         """Head ready as a read or pop in `cycle` finds it: 1, 0, or None inside an open completion window.
 
-        A read returns what the queue holds in the cycle before its own, and a completion shows up to
-        SHOW_LAG cycles later.
+        A record that completes in cycle c shows from c + 1, and a read returns the cycle before its own.
         Where the specification leaves the cycle open, the window runs from `early` cycles before done_cycle
-        to 8 cycles after done_late. An aborted record cannot show before its reset's first cycle.
+        to 8 cycles after done_late.
         """
         if record is None or record.done_cycle is None:
             return 0
         if record.done_late is None:
-            return 0 if cycle <= record.done_cycle else 1 if cycle > record.done_cycle + pm.SHOW_LAG else None
-        if cycle <= record.done_cycle if record.status & pm.ST_ABORTED else cycle < record.done_cycle - early:
+            return int(record.done_cycle <= cycle - 2)
+        if cycle < record.done_cycle - early:
             return 0
         return 1 if cycle > record.done_late + 8 else None
 
@@ -674,6 +673,7 @@ class Checker:
         self.throughput()
         self.check_syndromes()
         self.dec.finish(self)
+        self.regs.count_frames()
         self.check_decoded()
         if self.plus.get("THROUGHPUT") == "1":
             self.full_rate()

@@ -51,16 +51,11 @@ SLVERR = 2
  CNT_UNDERRUN, CNT_BANK_CONFLICT, CNT_TERM_FAIL, CNT_OFIFO_OVF, CNT_ENC_SHORT, CNT_ENC_LONG,
  CNT_DEC_SHORT, CNT_DEC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT) = range(17)
 
-# Counters whose cycle the specification does not give. Their events may show from OPEN_BEFORE cycles before
-# the model's cycle to OPEN_AFTER cycles after it.
-OPEN_COUNTERS = {CNT_TERM_FAIL, CNT_ENC_SHORT, CNT_ENC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT}
-OPEN_BEFORE = 1
-OPEN_AFTER = 7
-
-# A record that completes, or an event that counts, in cycle c shows to a read whose RVALID is first asserted in
-# c + 1 under one reading of the specification and in c + 2 under the other, so either is taken. Writes are
-# not affected, because a write takes effect at the edge at which its BVALID is first asserted.
-SHOW_LAG = 1
+# The specification gives no cycle for these counters. Their events may show from UNPINNED_BEFORE cycles before
+# the model's cycle to UNPINNED_AFTER cycles after it, the window that reads have always had.
+UNPINNED_COUNTERS = {CNT_TERM_FAIL, CNT_ENC_SHORT, CNT_ENC_LONG}
+UNPINNED_BEFORE = 1
+UNPINNED_AFTER = 7
 NUM_CNT = 17
 IRQ_W = 15
 
@@ -638,8 +633,8 @@ class EncoderPath:
             if record.done_cycle is None:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = 0
-                record.done_cycle = record.done_late = cycle
-                self.events.append((cycle, CNT_ENC_FRAMES, 1, None, False))
+                record.done_cycle = cycle
+                self.events.append((cycle, CNT_ENC_FRAMES, 1))
         self.dropping = self.mid_frame
         self.mid_frame = False
         self.queue = []
@@ -755,15 +750,15 @@ class EncoderPath:
 
 # REGISTERS
 class EventLog:
-    """Counter or flag history. An event or clear of cycle c shows from cycle c on."""
+    """Counter or flag history, by the cycle from which each event or clear shows."""
 
     def __init__(self):
         self.events = []
         self.clears = []
 
-    def add(self, cycle, amount=1, latest=None, earliest=None):
-        """An event in `cycle`, or in any cycle from `earliest` to `latest` where its cycle is open."""
-        self.events.append((cycle if earliest is None else earliest, amount, cycle if latest is None else latest))
+    def add(self, first, amount=1, last=None):
+        """An event that shows from cycle `first`, or from some cycle up to `last` where its cycle is open."""
+        self.events.append((first, amount, first if last is None else last))
 
     def clear(self, cycle):
         self.clears.append(cycle)
@@ -781,6 +776,7 @@ class Registers:
         self.cfg = cfg
         self.paths = paths  # [encoder, decoder]
         self.epochs = []    # (first cycle, counters, irq) per hard reset
+        self.completions = {}  # ENC_FRAMES and DEC_FRAMES events per epoch, counted by count_frames
         self.reset(0)
 
     def reset(self, cycle):
@@ -804,38 +800,49 @@ class Registers:
         self.last_tag = None     # tag of the last accepted decoder descriptor since a reset of the path
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
-    def event(self, cycle, counter, amount=1, latest=None, pinned=None, lag=SHOW_LAG):
-        self.event_in(self.counters, self.irq, cycle, counter, amount, latest, pinned, lag)
+    def event(self, cycle, counter, amount=1, latest=None):
+        """An event of `cycle`, or of some cycle up to `latest`."""
+        self.event_in(self.counters, self.irq, cycle, counter, amount, latest)
 
-    def event_at(self, cycle, counter, amount=1, latest=None, pinned=None):
+    def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
         # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
-        self.event_in(counters, irq, cycle, counter, amount, latest, pinned, SHOW_LAG)
+        self.event_in(counters, irq, cycle, counter, amount, latest)
 
-    @staticmethod
-    def event_in(counters, irq, cycle, counter, amount, latest, pinned, lag):
-        # An event whose cycle the specification leaves open keeps the window that reads have always had.
-        earliest = None
+    def event_in(self, counters, irq, cycle, counter, amount, latest):
+        # An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1.
         latest = cycle if latest is None else latest
-        if counter not in OPEN_COUNTERS if pinned is None else pinned:
-            latest += lag
+        if counter in (CNT_ENC_FRAMES, CNT_DEC_FRAMES):
+            self.completions.setdefault((id(counters), counter), (counters, irq, counter, []))[3].append((cycle, latest))
+            return
+        if counter in UNPINNED_COUNTERS:
+            first, last = cycle - UNPINNED_BEFORE, latest + UNPINNED_AFTER
         else:
-            earliest = cycle - OPEN_BEFORE
-            latest += OPEN_AFTER
-        counters[counter].add(cycle, amount, latest, earliest)
+            first, last = cycle + 1, latest + 1
+        counters[counter].add(first, amount, last)
         if counter < IRQ_W:
-            irq[counter].add(cycle, 1, latest, earliest)
+            irq[counter].add(first, 1, last)
+
+    def count_frames(self):
+        """ENC_FRAMES and DEC_FRAMES count one record per cycle in completion order, each record in the first
+        cycle after its completion that no earlier record of its path has taken."""
+        for counters, irq, counter, completions in self.completions.values():
+            first = last = -1
+            for done, latest in sorted(completions, key=lambda completion: completion[0]):
+                first, last = max(done + 1, first + 1), max(latest + 1, last + 1)
+                counters[counter].add(first + 1, 1, last + 1)
+                irq[counter].add(first + 1, 1, last + 1)
+        self.completions = {}
 
     # slot lock
     @staticmethod
     def holds_slot(record, shown):
-        """Whether an accepted record still holds its slot in cycle `shown`: True, False, or None while its
-        completion may or may not show."""
-        if record.done_cycle is None or record.done_cycle > shown:
+        """Whether an accepted record still holds its slot in cycle `shown`: True, False, or None inside a
+        completion window. A record that completes in cycle c frees its slot from c + 1."""
+        if record.done_cycle is None or record.done_cycle >= shown:
             return True
-        last = record.done_cycle + SHOW_LAG if record.done_late is None else record.done_late + 8
-        return None if last > shown else False
+        return None if record.done_late is not None and record.done_late + 8 >= shown else False
 
     def slot_busy(self, slot, cycle):
         """The lock that a write or TBL_STATUS read in `cycle` finds, as it is in the cycle before.
@@ -904,7 +911,7 @@ class Registers:
             index = self.tbl_addr & 0xFFFF
             self.tbl_addr = (self.tbl_addr & 0x10000) | ((index + 1) & 0xFFFF)
             if slot_word_mask(cfg, index) is None:
-                self.event(cycle, CNT_SLOT_LOCKED, lag=0)
+                self.event(cycle - 1, CNT_SLOT_LOCKED)
                 return SLVERR
             return self.table_change(cycle, slot, lambda: self.table_store(slot, index, data))
         if addr == TBL_COMMIT:
@@ -924,10 +931,10 @@ class Registers:
     def table_change(self, cycle, slot, action):
         busy = self.slot_busy(slot, cycle)
         if busy:
-            self.event(cycle, CNT_SLOT_LOCKED, lag=0)
+            self.event(cycle - 1, CNT_SLOT_LOCKED)
             return SLVERR
         if busy is None:
-            return ("either", action, lambda: self.event(cycle, CNT_SLOT_LOCKED, lag=0))
+            return ("either", action, lambda: self.event(cycle - 1, CNT_SLOT_LOCKED))
         action()
         return OKAY
 
@@ -960,7 +967,7 @@ class Registers:
                 self.last_tag = fields["tag"]
 
         def refuse_action():
-            self.event(cycle, CNT_DESC_REFUSED, lag=0)
+            self.event(cycle - 1, CNT_DESC_REFUSED)
 
         if refuse or maybe_full is True:
             refuse_action()
@@ -976,11 +983,11 @@ class Registers:
         if head is None or head.done_cycle is None or head.done_cycle > cycle + 4:
             return SLVERR
 
-        # A pop finds the queue as it is in the cycle before its B cycle.
-        if path_index == 0 and head.done_late is None and head.done_cycle >= cycle:
+        # A pop finds the queue as it is in the cycle before its B cycle, and a record that completes in cycle c
+        # is there from c + 1.
+        if path_index == 0 and head.done_late is None and head.done_cycle >= cycle - 1:
             return SLVERR
-        if path_index == 1 or (head.done_late is None and head.done_cycle >= cycle - SHOW_LAG) or \
-                (head.done_late is not None and head.done_cycle >= cycle - 4):
+        if path_index == 1 or (head.done_late is not None and head.done_cycle >= cycle - 4):
             # Decoder records may complete late (closing beats), so the run's end checks the pop times.
             def take():
                 head.popped = True
@@ -1192,9 +1199,9 @@ class DecoderPath:
         """Last cycle in which a read may still count a descriptor taken at `cycle` as queued.
 
         A take reaches the queue TAKE_QUEUE cycles after its slot, the slot of the frame's first step for a
-        bind, and a read sees that one cycle later or up to SHOW_LAG cycles after that.
+        bind. The queue shows it from the next cycle, which a read in the cycle after that returns.
         """
-        margin = TAKE_QUEUE + SHOW_LAG
+        margin = TAKE_QUEUE + 1
         if frame is None:
             return cycle + margin
         if frame.steps:
@@ -1214,7 +1221,7 @@ class DecoderPath:
     def queued(self, count, taken, cycle):
         """Queued-descriptor counts (low, high) for a read in `cycle`, from the queue and takes traced by then."""
         late = [self._taken_late(slot, frame) for _, slot, frame in taken]
-        surely = sum(1 for last in late if last - SHOW_LAG >= cycle)
+        surely = sum(1 for last in late if last >= cycle)
         return count + surely, count + sum(1 for last in late if last >= cycle)
 
     def soft_reset(self, cycle):
@@ -1227,18 +1234,18 @@ class DecoderPath:
             if record.done_cycle is None or record.done_cycle > cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
-                record.done_cycle = record.done_late = cycle
-                self.events.append((cycle, CNT_DEC_FRAMES, 1, None, False))
-            elif not record.steps and record.done_late is not None and record.done_late >= cycle:
-                # A record with no step completes at a time known only within a window, so a reset inside
-                # the window may abort it instead.
+                record.done_cycle = cycle
+                record.done_late = None
+                self.events.append((cycle, CNT_DEC_FRAMES, 1))
+            elif record.done_late is not None and record.done_late >= cycle:
+                # A record that completes at a time known only within a window may be aborted instead.
                 record.may_abort = True
         self.queue = []
         self.cuts.append((cycle, False))
         self._flush()
 
-    def event(self, cycle, counter, amount=1, pinned=None):
-        self.events.append((cycle, counter, amount, None, pinned))
+    def event(self, cycle, counter, amount=1):
+        self.events.append((cycle, counter, amount))
 
     # chain context
     def _chain_for(self, desc):
@@ -1383,15 +1390,13 @@ class DecoderPath:
             self.desc_slot = self.last_slot = frame.empty_slot
             if pending is not None:
                 pending.hold = frame.empty_slot
-            record.done_cycle = cycle
-            record.done_late = frame.empty_slot + latency + 8
+            record.done_cycle = frame.empty_slot + latency + 1
         elif frame.short and cycle > frame.steps[-1].slot:
             # The end comes after the last step has passed, so a close notice follows it.
             self._settle_close()
             frame.close_slot = self._next_slot(cycle)
             self.close = frame
             record.done_cycle = frame.close_slot + latency + 1
-            record.done_late = frame.close_slot + latency + 8
         else:
             frame.err_last = frame.short and frame.steps[-1].data
             record.done_cycle = frame.steps[-1].slot + latency + 1
@@ -1761,11 +1766,10 @@ class DecoderPath:
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
                 record.status |= ST_OFIFO
-            if frame.close_write is not None:
-                late = record.done_late if record.done_late is not None else record.done_cycle
-                record.done_late = max(late, frame.close_write + 2)
+            if frame.overflow and frame.close_write is not None:
+                record.done_late = max(record.done_cycle, frame.close_write + 2)
             done, late = record.done_cycle, record.done_late
-            checker.regs.event_at(done, CNT_DEC_FRAMES, latest=late, pinned=late is None)
+            checker.regs.event_at(done, CNT_DEC_FRAMES, latest=late)
             checker.regs.event_at(done, CNT_CORRECTED, record.corrected, latest=late)
             checker.regs.event_at(done, CNT_UNSAT, record.unsat, latest=late)
 

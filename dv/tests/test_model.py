@@ -420,35 +420,42 @@ def test_tag_order():
 
 # READ POINTS
 def test_read_points():
-    """A read in cycle r returns what cycle r - 1 holds, and an event of cycle c shows from c on."""
+    """An event or completion of cycle c shows from c + 1, and a read in cycle r returns what r - 1 shows."""
     log = pm.EventLog()
     log.add(10)
     check(log.window(9) == (0, 0) and log.window(10) == (1, 1),
-          f"event in 10: {log.window(9)} in 9, {log.window(10)} in 10")
+          f"event shown from 10: {log.window(9)} in 9, {log.window(10)} in 10")
     log.clear(20)
     log.add(20)
-    check(log.window(20) == (1, 1), f"clear and event in 20: {log.window(20)} in 20, expected 1")
-    log.add(30, latest=32)
-    check(log.window(31) == (1, 2) and log.window(32) == (2, 2), f"event open from 30 to 32: {log.window(31)}")
+    check(log.window(20) == (1, 1), f"clear and event shown from 20: {log.window(20)} in 20, expected 1")
+    log.add(30, last=32)
+    check(log.window(31) == (1, 2) and log.window(32) == (2, 2), f"event shown from 30 to 32: {log.window(31)}")
 
-    # A write acts at the edge that starts its B cycle, so a read in that cycle still sees the old value.
+    # A write acts at the edge that ends the cycle before its B cycle, so an event of that cycle counts after
+    # a clear, and a read in the B cycle still returns the old value.
     cfg = pm.Config.default(lanes=1, m_max=16, t_max=8, num_proc=1)
     regs = pm.Registers(cfg, [pm.EncoderPath(cfg), pm.DecoderPath(cfg)])
     regs.event(50, pm.CNT_UNDERRUN)
-    regs.write(52, pm.COUNTERS + 4 * pm.CNT_UNDERRUN, 0)
-    regs.event(52, pm.CNT_UNDERRUN)
-    for read, expected in ((50, 0), (51, 1), (52, 1), (53, 1)):
+    regs.write(55, pm.COUNTERS + 4 * pm.CNT_UNDERRUN, 0)
+    regs.event(54, pm.CNT_UNDERRUN)
+    for read, expected in ((51, 0), (52, 1), (55, 1), (56, 1)):
         ok, want, got = ct.Checker.window_check(regs.counters[pm.CNT_UNDERRUN], read, expected)
         check(ok, f"UNDERRUN read in {read}: expected {want}")
 
-    # A record that completes in 100 is ready for a read or pop in 101 or 102, and the encoder pop follows it.
+    # Records of one path count one per cycle in completion order.
+    for done in (60, 60, 61, 70):
+        regs.event(done, pm.CNT_ENC_FRAMES)
+    regs.count_frames()
+    counts = [regs.counters[pm.CNT_ENC_FRAMES].window(cycle)[0] for cycle in range(61, 74)]
+    check(counts == [0, 1, 2] + [3] * 8 + [4, 4], f"ENC_FRAMES from cycle 61: {counts}")
+
+    # A record that completes in 100 is ready for a read or pop in 102.
     record = pm.Record(pm.Descriptor(0, 1, 0, 0, 1, 7, None, True, 0))
     record.done_cycle = 100
     states = [ct.Checker.ready_state(record, cycle) for cycle in (100, 101, 102)]
-    check(states == [0, None, 1], f"head ready of a record completing in 100: {states}")
+    check(states == [0, 0, 1], f"head ready of a record completing in 100: {states}")
     regs.paths[0].records.append(record)
-    check(regs.pop(100, 0) == pm.SLVERR and regs.pop(101, 0)[0] == "either" and regs.pop(102, 0) == pm.OKAY,
-          "encoder pop of a record completing in 100")
+    check(regs.pop(101, 0) == pm.SLVERR and regs.pop(102, 0) == pm.OKAY, "encoder pop of a record completing in 100")
 
 
 # TIMING CONSTANTS
