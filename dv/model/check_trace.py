@@ -172,8 +172,8 @@ class Checker:
             self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
             if path_index:
                 def queued_check(count=len(path.queue), taken=list(path.taken)):
-                    low, high = path.queued(count, taken, cycle)
-                    return low <= data & 0xFF <= high, f"{low}..{high}" if low != high else low, data & 0xFF
+                    expected = path.queued(count, taken, cycle)
+                    return data & 0xFF == expected, expected, data & 0xFF
                 self.defer(cycle, what + " queued descriptors", queued_check)
             elif not path.pending() and data & 0xFF:
                 self.fail(cycle, what + " queued descriptors", 0, data & 0xFF)
@@ -494,6 +494,13 @@ class Checker:
             if any(cycle <= cut <= following for cut in cuts):
                 continue
             self.fail(cycle, "DSTALL with no decoded beat presented", "TVALID low", "DSTALL")
+
+        # decoder pushes against the queue count they found
+        for cycle, queued, taken, accepted in self.regs.full_pushes:
+            full = self.dec.queued(queued, taken, cycle) >= self.cfg.dec_desc_depth
+            if accepted == full:
+                self.fail(cycle, "decoder descriptor push with " + ("a full" if full else "room in the") + " queue",
+                          "SLVERR" if full else "OKAY", "OKAY" if accepted else "SLVERR")
 
         # completion pops against completion times
         for record in self.dec.records_seen:

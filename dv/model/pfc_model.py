@@ -777,6 +777,7 @@ class Registers:
         self.paths = paths  # [encoder, decoder]
         self.epochs = []    # (first cycle, counters, irq) per hard reset
         self.completions = {}  # ENC_FRAMES and DEC_FRAMES events per epoch, counted by count_frames
+        self.full_pushes = []  # (cycle, queued, taken, accepted) of decoder pushes that met a queue near full
         self.reset(0)
 
     def reset(self, cycle):
@@ -972,6 +973,13 @@ class Registers:
         if refuse or maybe_full is True:
             refuse_action()
             return SLVERR
+        if maybe_full is None and path_index:
+            # The count the push finds is known once the slots of the takes before it are, so the run's end
+            # checks the response.
+            def outcome(accepted, action, queued=len(path.queue), taken=list(path.taken)):
+                self.full_pushes.append((cycle, queued, taken, accepted))
+                action()
+            return ("either", lambda: outcome(True, accept), lambda: outcome(False, refuse_action))
         if maybe_full is None:
             return ("either", accept, refuse_action)
         accept()
@@ -1219,10 +1227,9 @@ class DecoderPath:
         return None if len(self.queue) + self.lagging(cycle) >= depth else False
 
     def queued(self, count, taken, cycle):
-        """Queued-descriptor counts (low, high) for a read in `cycle`, from the queue and takes traced by then."""
-        late = [self._taken_late(slot, frame) for _, slot, frame in taken]
-        surely = sum(1 for last in late if last >= cycle)
-        return count + surely, count + sum(1 for last in late if last >= cycle)
+        """Queued-descriptor count that a read or push in `cycle` finds, from the queue and takes traced by then
+        and the slots known at the end of the run."""
+        return count + sum(1 for _, slot, frame in taken if self._taken_late(slot, frame) >= cycle)
 
     def soft_reset(self, cycle):
         # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
