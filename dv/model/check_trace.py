@@ -186,12 +186,9 @@ class Checker:
             return
         if addr == pm.TBL_STATUS:
             expected = regs.slot_valid[0] | regs.slot_valid[1] << 1 | regs.slot_gen[0] << 8 | regs.slot_gen[1] << 16
-            mask = 0xFFFF03
             for slot in (0, 1):
-                busy = regs.slot_busy(slot, cycle)
-                if busy is not None:
-                    expected |= int(busy) << (2 + slot)
-                    mask |= 1 << (2 + slot)
+                expected |= int(regs.slot_busy(slot, cycle)) << (2 + slot)
+            mask = 0xFFFF0F
             if data & mask != expected:
                 self.fail(cycle, what + " (TBL_STATUS)", f"{expected:08x}", f"{data & mask:08x}")
             return
@@ -246,41 +243,23 @@ class Checker:
 
     def record_check(self, record, word, data):
         expected = record.words()[word]
-        if record.may_abort:
-            aborted = [pm.status_word(pm.ST_ABORTED | (record.status & pm.ST_TERMINATED)) | record.desc.tag << 16,
-                       0, 0, 0][word]
-            if data == aborted:
-                return True, None, None
         return data == expected, f"{expected:08x}", f"{data:08x}"
 
     @staticmethod
-    def ready_state(record, cycle, early=2):
-        """Head ready as a read or pop in `cycle` finds it: 1, 0, or None inside an open completion window.
-
-        A record that completes in cycle c shows from c + 1, and a read returns the cycle before its own.
-        Where the specification leaves the cycle open, the window runs from `early` cycles before done_cycle
-        to 8 cycles after done_late.
-        """
-        if record is None or record.done_cycle is None:
-            return 0
-        if record.done_late is None:
-            return int(record.done_cycle <= cycle - 2)
-        if cycle < record.done_cycle - early:
-            return 0
-        return 1 if cycle > record.done_late + 8 else None
+    def ready_state(record, cycle):
+        """Head ready as a read in `cycle` finds it. A record that completes in cycle c shows from c + 1, and a
+        read returns the cycle before its own."""
+        return int(record is not None and record.done_cycle is not None and record.done_cycle <= cycle - 2)
 
     def ready_check(self, record, cycle, got):
         expected = self.ready_state(record, cycle)
-        if expected is None or expected == got:
+        if expected == got:
             return True, None, None
         tag = f" (record tag {record.desc.tag:04x})" if record else ""
         return False, f"{expected}{tag}", got
 
     def record_read_check(self, record, cycle, word, data):
-        state = self.ready_state(record, cycle)
-        if state is None:
-            return True, None, None
-        if state == 0:
+        if not self.ready_state(record, cycle):
             return data == 0, "00000000 (no record ready)", f"{data:08x}"
         ok, expected, got = self.record_check(record, word, data)
         return ok, f"{expected} (record tag {record.desc.tag:04x})", got
@@ -501,16 +480,6 @@ class Checker:
             if accepted == full:
                 self.fail(cycle, "decoder descriptor push with " + ("a full" if full else "room in the") + " queue",
                           "SLVERR" if full else "OKAY", "OKAY" if accepted else "SLVERR")
-
-        # completion pops against completion times
-        for record in self.dec.records_seen:
-            if record.pop_cycle is not None and self.ready_state(record, record.pop_cycle, early=4) == 0:
-                self.fail(record.pop_cycle, f"decoder record tag {record.desc.tag:04x} pop (completes in "
-                          f"{record.done_cycle})", "SLVERR", "OKAY")
-            for cycle in record.refused_pops:
-                if self.ready_state(record, cycle, early=4) == 1:
-                    self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop (completes in "
-                              f"{record.done_cycle})", "OKAY", "SLVERR")
 
     def full_rate(self):
         """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.

@@ -2052,8 +2052,7 @@ def dropped(dec):
 
 def lost_settled(dec):
     """Latest completion cycle of a lost descriptor that the model allows."""
-    return max(record.done_cycle if record.done_late is None else record.done_late
-               for record in dec.records if record.status & pm.ST_LOST)
+    return max(record.done_cycle for record in dec.records if record.status & pm.ST_LOST)
 
 
 def nodesc_frame(state, length=1):

@@ -496,11 +496,7 @@ class Record:
     corrected: int = 0
     unsat: int = 0
     done_cycle: int = None
-    done_late: int = None     # latest completion where the cycle is open, None where it is exact
     popped: bool = False
-    pop_cycle: int = None
-    refused_pops: list = field(default_factory=list)
-    may_abort: bool = False    # a soft reset came inside its completion window
     found: tuple = None        # (cycle, counter) of a short or long input not yet logged
     excess_done: bool = False  # the excess beats of a long input have all been taken
 
@@ -839,11 +835,9 @@ class Registers:
     # slot lock
     @staticmethod
     def holds_slot(record, shown):
-        """Whether an accepted record still holds its slot in cycle `shown`: True, False, or None inside a
-        completion window. A record that completes in cycle c frees its slot from c + 1."""
-        if record.done_cycle is None or record.done_cycle >= shown:
-            return True
-        return None if record.done_late is not None and record.done_late + 8 >= shown else False
+        """Whether an accepted record still holds its slot in cycle `shown`. A record that completes in cycle c
+        frees its slot from c + 1."""
+        return record.done_cycle is None or record.done_cycle >= shown
 
     def slot_busy(self, slot, cycle):
         """The lock that a write or TBL_STATUS read in `cycle` finds, as it is in the cycle before.
@@ -852,16 +846,14 @@ class Registers:
         frame's record holds it.
         """
         shown = cycle - 1
-        states = []
         for path in self.paths:
-            states += [self.holds_slot(record, shown) for record in path.records
-                       if record.desc.slot == slot and record.desc.push_cycle <= shown]
+            if any(self.holds_slot(record, shown) for record in path.records
+                   if record.desc.slot == slot and record.desc.push_cycle <= shown):
+                return True
             chain = path.open_chain(shown)
             if chain is not None and chain[0] == slot and chain[1] is None:
-                states.append(True)
-        if True in states:
-            return True
-        return None if None in states else False
+                return True
+        return False
 
     def write(self, cycle, addr, data):
         """Apply a write; returns the expected response or None when either is possible."""
@@ -930,12 +922,9 @@ class Registers:
         self.slot_code[slot] = Code.from_words(self.slot_words[slot], self.cfg)
 
     def table_change(self, cycle, slot, action):
-        busy = self.slot_busy(slot, cycle)
-        if busy:
+        if self.slot_busy(slot, cycle):
             self.event(cycle - 1, CNT_SLOT_LOCKED)
             return SLVERR
-        if busy is None:
-            return ("either", action, lambda: self.event(cycle - 1, CNT_SLOT_LOCKED))
         action()
         return OKAY
 
@@ -986,25 +975,11 @@ class Registers:
         return OKAY
 
     def pop(self, cycle, path_index):
-        path = self.paths[path_index]
-        head = path.head_record()
-        if head is None or head.done_cycle is None or head.done_cycle > cycle + 4:
-            return SLVERR
-
         # A pop finds the queue as it is in the cycle before its B cycle, and a record that completes in cycle c
         # is there from c + 1.
-        if path_index == 0 and head.done_late is None and head.done_cycle >= cycle - 1:
+        head = self.paths[path_index].head_record()
+        if head is None or head.done_cycle is None or head.done_cycle > cycle - 2:
             return SLVERR
-        if path_index == 1 or (head.done_late is not None and head.done_cycle >= cycle - 4):
-            # Decoder records may complete late (closing beats), so the run's end checks the pop times.
-            def take():
-                head.popped = True
-                head.pop_cycle = cycle
-                self.reserved[path_index] -= 1
-
-            def refused():
-                head.refused_pops.append(cycle)
-            return ("either", take, refused)
         head.popped = True
         self.reserved[path_index] -= 1
         return OKAY
@@ -1242,11 +1217,7 @@ class DecoderPath:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
-                record.done_late = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
-            elif record.done_late is not None and record.done_late >= cycle:
-                # A record that completes at a time known only within a window may be aborted instead.
-                record.may_abort = True
         self.queue = []
         self.cuts.append((cycle, False))
         self._flush()
@@ -1292,6 +1263,7 @@ class DecoderPath:
             # A riding notice acts one write cycle ahead of its carrier, which is
             # the write cycle of a last data step in the slot just before.
             frame.close_rides = True
+            frame.record.done_cycle = frame.close_slot + HEAD + self.cfg.dec_latency
             last = frame.steps[-1] if frame.steps else None
             if last is not None and last.data and last.slot == frame.close_slot - 1:
                 frame.err_last = True
@@ -1773,12 +1745,10 @@ class DecoderPath:
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
                 record.status |= ST_OFIFO
-            if frame.overflow and frame.close_write is not None:
-                record.done_late = max(record.done_cycle, frame.close_write + 2)
-            done, late = record.done_cycle, record.done_late
-            checker.regs.event_at(done, CNT_DEC_FRAMES, latest=late)
-            checker.regs.event_at(done, CNT_CORRECTED, record.corrected, latest=late)
-            checker.regs.event_at(done, CNT_UNSAT, record.unsat, latest=late)
+            done = record.done_cycle
+            checker.regs.event_at(done, CNT_DEC_FRAMES)
+            checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
+            checker.regs.event_at(done, CNT_UNSAT, record.unsat)
 
 
 def syndrome_count(code, hard_u, hard_v, phases):
