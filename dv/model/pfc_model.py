@@ -811,7 +811,7 @@ class Registers:
         # An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1.
         latest = cycle if latest is None else latest
         if counter in (CNT_ENC_FRAMES, CNT_DEC_FRAMES):
-            self.completions.setdefault((id(counters), counter), (counters, irq, counter, []))[3].append((cycle, latest))
+            self.completions.setdefault((id(counters), counter), (counters, irq, counter, []))[3].append(cycle)
             return
         if counter in UNPINNED_COUNTERS:
             first, last = cycle - UNPINNED_BEFORE, latest + UNPINNED_AFTER
@@ -825,11 +825,11 @@ class Registers:
         """ENC_FRAMES and DEC_FRAMES count one record per cycle in completion order, each record in the first
         cycle after its completion that no earlier record of its path has taken."""
         for counters, irq, counter, completions in self.completions.values():
-            first = last = -1
-            for done, latest in sorted(completions, key=lambda completion: completion[0]):
-                first, last = max(done + 1, first + 1), max(latest + 1, last + 1)
-                counters[counter].add(first + 1, 1, last + 1)
-                irq[counter].add(first + 1, 1, last + 1)
+            taken = -1
+            for done in sorted(completions):
+                taken = max(done + 1, taken + 1)
+                counters[counter].add(taken + 1)
+                irq[counter].add(taken + 1)
         self.completions = {}
 
     # slot lock
