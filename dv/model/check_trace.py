@@ -382,10 +382,11 @@ class Checker:
         if level == 0:
             self.enc.hard_reset(cycle)
             self.dec.hard_reset(cycle)
-            self.regs.reset(cycle)
+            self.regs.hold(cycle)
             self.enables.append((cycle, 0))
         else:
             self.dec.rst_release(cycle)
+            self.regs.release(cycle)
 
     # decoder
     def describe_step(self, step):

@@ -773,6 +773,7 @@ class Registers:
         self.paths = paths  # [encoder, decoder]
         self.epochs = []    # (first cycle, counters, irq) per hard reset
         self.completions = {}  # ENC_FRAMES and DEC_FRAMES events per epoch, counted by count_frames
+        self.held = []         # [first, last + 1] cycles of every rst_n pulse
         self.full_pushes = []  # (cycle, queued, taken, accepted) of decoder pushes that met a queue near full
         self.reset(0)
 
@@ -807,8 +808,19 @@ class Registers:
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
         self.event_in(counters, irq, cycle, counter, amount, latest)
 
+    def hold(self, cycle):
+        """rst_n low from `cycle`: a reset of every register, and no event counts until the release."""
+        self.reset(cycle)
+        self.held.append([cycle, float("inf")])
+
+    def release(self, cycle):
+        if self.held:
+            self.held[-1][1] = cycle
+
     def event_in(self, counters, irq, cycle, counter, amount, latest):
-        # An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1.
+        # An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1, and rst_n drops it.
+        if any(start <= cycle < end for start, end in self.held):
+            return
         latest = cycle if latest is None else latest
         if counter in (CNT_ENC_FRAMES, CNT_DEC_FRAMES):
             self.completions.setdefault((id(counters), counter), (counters, irq, counter, []))[3].append(cycle)
@@ -1740,7 +1752,7 @@ class DecoderPath:
             if record.status & (ST_ABORTED | ST_LOST) or frame.end_cycle is None:
                 continue
             cut = self.cuts[frame.epoch] if frame.epoch < len(self.cuts) else None
-            if cut is not None and cut[1] and record.done_cycle is not None and record.done_cycle > cut[0]:
+            if cut is not None and cut[1] and record.done_cycle is not None and record.done_cycle >= cut[0]:
                 continue
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
