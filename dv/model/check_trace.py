@@ -12,8 +12,7 @@ import pfc_model as pm  # noqa: E402
 ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
-READ_SLACK = 8  # cycles before a counter read in which an event may or may not show
-COUNT_SLACK = 2  # the same for NO_DESC and OVERRUN, whose window W is added to each beat
+IRQ_LAG = 1  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
 
 
 class Mismatch(Exception):
@@ -91,7 +90,8 @@ class Checker:
         self.port_delays_checked = 0
         self.totals = [0] * pm.NUM_CNT
         self.stats = {}
-        self.enable_log = []  # (cycle, IRQ_ENABLE) at every irq pin change
+        self.irq_levels = []  # (cycle, level) at every irq pin change
+        self.enables = []     # (cycle, IRQ_ENABLE) from which each value holds
         self.dec.planned_cuts = sorted(self.dec_srst_set | {cycle for cycle, _, _, kind, fields in self.trace
                                                             if kind == "RST" and fields[0] == 0})
 
@@ -107,7 +107,10 @@ class Checker:
 
     # host
     def on_axw(self, cycle, addr, data, resp):
+        enable = self.regs.irq_enable
         result = self.regs.write(cycle, addr, data)
+        if self.regs.irq_enable != enable:
+            self.enables.append((cycle, self.regs.irq_enable))
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
@@ -146,14 +149,14 @@ class Checker:
         if pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT:
             index = (addr - pm.COUNTERS) // 4
             log = regs.counters[index]
-            slack = COUNT_SLACK if index in (pm.CNT_NO_DESC, pm.CNT_OVERRUN) else READ_SLACK
-            self.defer(cycle, what + f" (counter {index})",
-                       lambda log=log: self.window_check(log, cycle, data, 0xFFFFFFFF, slack))
+            self.defer(cycle, what + f" (counter {index})", lambda log=log: self.window_check(log, cycle, data))
             return
+
+        # A read returns what the register holds in the cycle before its RVALID cycle.
         if addr == pm.IRQ_STATUS:
             def irq_check(irq=regs.irq):
                 for bit in range(pm.IRQ_W):
-                    low, high = irq[bit].window(cycle, 8)
+                    low, high = irq[bit].window(cycle - 1)
                     if (data >> bit) & 1 not in {int(low > 0), int(high > 0)}:
                         return False, f"bit {bit} = {int(high > 0)}", f"{data:08x}"
                 return True, None, None
@@ -166,61 +169,63 @@ class Checker:
             if (data >> 8) & 0xFF != free:
                 self.fail(cycle, what + " free completion entries", free, (data >> 8) & 0xFF)
             head = path.head_record()
+            self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
             if path_index:
-                queued = path.queued(cycle)
-                if data & 0xFF not in queued:
-                    self.fail(cycle, what + " queued descriptors", "/".join(map(str, sorted(queued))), data & 0xFF)
-                self.defer(cycle, what + " head ready", lambda head=head: self.ready_check(head, cycle, data >> 16 & 1))
-                return
-            ready = head is not None and head.done_cycle is not None
-            settled = head is None or head.done_cycle is None or head.done_cycle < cycle - 8
-            if settled and (data >> 16) & 1 != int(ready):
-                self.fail(cycle, what + " head ready", int(ready), (data >> 16) & 1)
-            if not path.pending() and data & 0xFF:
+                def queued_check(count=len(path.queue), taken=list(path.taken)):
+                    expected = path.queued(count, taken, cycle)
+                    return data & 0xFF == expected, expected, data & 0xFF
+                self.defer(cycle, what + " queued descriptors", queued_check)
+            elif not path.pending() and data & 0xFF:
                 self.fail(cycle, what + " queued descriptors", 0, data & 0xFF)
             return
         if addr in (pm.ENC_CMPL_W0, pm.ENC_CMPL_W1, pm.DEC_CMPL_W0, pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3):
             path_index = int(addr >= pm.DEC_CMPL_W0)
             word = (addr - (pm.DEC_CMPL_W0 if path_index else pm.ENC_CMPL_W0)) // 4
             head = regs.paths[path_index].head_record()
-            if path_index:
-                self.defer(cycle, what, lambda head=head: self.dec_record_check(head, cycle, word, data))
-                return
-            if head is None or head.done_cycle is None:
-                if word == 0 and data != 0:
-                    self.fail(cycle, what + " with no record ready", "00000000", f"{data:08x}")
-                return
-            if head.done_cycle >= cycle - 8:
-                return
-            self.defer(cycle, what + f" (record tag {head.desc.tag:04x})",
-                       lambda head=head: self.record_check(head, word, data))
+            self.defer(cycle, what, lambda head=head: self.record_read_check(head, cycle, word, data))
             return
         if addr == pm.TBL_STATUS:
             expected = regs.slot_valid[0] | regs.slot_valid[1] << 1 | regs.slot_gen[0] << 8 | regs.slot_gen[1] << 16
-            mask = 0xFFFF03
             for slot in (0, 1):
-                busy = regs.slot_busy(slot, cycle)
-                if busy is not None:
-                    expected |= int(busy) << (2 + slot)
-                    mask |= 1 << (2 + slot)
+                expected |= int(regs.slot_busy(slot, cycle)) << (2 + slot)
+            mask = 0xFFFF0F
             if data & mask != expected:
                 self.fail(cycle, what + " (TBL_STATUS)", f"{expected:08x}", f"{data & mask:08x}")
             return
 
     def on_irq(self, cycle, level):
-        """The irq pin against IRQ_STATUS AND IRQ_ENABLE, with the slack of a register read."""
-        self.enable_log.append((cycle, self.regs.irq_enable))
-        enables = {value for when, value in self.enable_log if when >= cycle - 4} | {self.regs.irq_enable}
+        self.irq_levels.append((cycle, level))
 
-        def irq_check(irq=self.regs.irq):
-            windows = [irq[bit].window(cycle, 8) for bit in range(pm.IRQ_W)]
-            for enable in enables:
-                could = any(high > 0 for bit, (_, high) in enumerate(windows) if enable >> bit & 1)
-                must = any(low > 0 for bit, (low, _) in enumerate(windows) if enable >> bit & 1)
-                if (could if level else not must):
-                    return True, None, None
-            return False, f"irq {int(not level)} (enable {sorted(enables)})", f"irq {level}"
-        self.defer(cycle, "irq pin", irq_check)
+    def check_irq(self, last_cycle):
+        """The irq pin in every cycle against IRQ_STATUS AND IRQ_ENABLE of that cycle, or up to IRQ_LAG before."""
+        epochs = self.regs.epochs
+        points = {0}
+        for cycle, _ in self.irq_levels + self.enables:
+            points |= {cycle, cycle + IRQ_LAG}
+        for start, _, irq in epochs:
+            points |= {start, start + IRQ_LAG}
+            for log in irq:
+                for first, _, final in log.events:
+                    points |= {first, first + IRQ_LAG, final + 1, final + 1 + IRQ_LAG}
+                for cycle in log.clears:
+                    points |= {cycle, cycle + IRQ_LAG}
+
+        def level_at(history, cycle, default):
+            return next((value for when, value in reversed(history) if when <= cycle), default)
+
+        def expected(cycle):
+            start, _, irq = next((e for e in reversed(epochs) if e[0] <= cycle), epochs[0])
+            enable = level_at([e for e in self.enables if e[0] >= start], cycle, 0)
+            windows = [irq[bit].window(cycle) for bit in range(pm.IRQ_W) if enable >> bit & 1]
+            return any(low > 0 for low, _ in windows), any(high > 0 for _, high in windows)
+
+        for cycle in sorted(p for p in points if 0 <= p <= last_cycle):
+            states = [expected(cycle - lag) for lag in range(IRQ_LAG + 1)]
+            level = level_at(self.irq_levels, cycle, 0)
+            if level and not any(could for _, could in states):
+                self.fail(cycle, "irq pin with no enabled IRQ_STATUS bit set", 0, 1)
+            if not level and all(must for must, _ in states):
+                self.fail(cycle, "irq pin with an enabled IRQ_STATUS bit set", 1, 0)
 
     def readable(self, addr):
         return (addr in (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE,
@@ -229,47 +234,33 @@ class Checker:
                          pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3, pm.TBL_ADDR, pm.TBL_DATA, pm.TBL_STATUS)
                 or pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT)
 
-    def window_check(self, log, cycle, data, mask, slack):
-        low, high = log.window(cycle, slack)
+    @staticmethod
+    def window_check(log, cycle, data):
+        low, high = log.window(cycle - 1)
         if low != high:
             return low <= data <= high, f"{low}..{high}", data
-        return data == low & mask, low & mask, data
+        return data == low & 0xFFFFFFFF, low & 0xFFFFFFFF, data
 
     def record_check(self, record, word, data):
-        words = record.words()
-        expected = words[word]
-        mask = 0xFFFFFFFF
-        if record.may_abort:
-            aborted = [pm.status_word(pm.ST_ABORTED | (record.status & pm.ST_TERMINATED)) | record.desc.tag << 16,
-                       0, 0, 0][word]
-            if data in (aborted, aborted & 0xFFF):
-                return True, None, None
-        if record.status & pm.ST_ABORTED and word == 0:
-            # An aborted record may show its tag or zero.
-            mask = 0xFFF if data >> 16 == 0 else mask
-        return (data & mask) == (expected & mask), f"{expected & mask:08x}", f"{data & mask:08x}"
+        expected = record.words()[word]
+        return data == expected, f"{expected:08x}", f"{data:08x}"
 
     @staticmethod
     def ready_state(record, cycle):
-        """1 complete, 0 not yet, None too close to the completion to tell."""
-        if record is None or record.done_cycle is None or cycle < record.done_cycle - 2:
-            return 0
-        late = record.done_late if record.done_late is not None else record.done_cycle
-        return 1 if cycle > late + 8 else None
+        """Head ready as a read in `cycle` finds it. A record that completes in cycle c shows from c + 1, and a
+        read returns the cycle before its own."""
+        return int(record is not None and record.done_cycle is not None and record.done_cycle <= cycle - 2)
 
     def ready_check(self, record, cycle, got):
         expected = self.ready_state(record, cycle)
-        if expected is None or expected == got:
+        if expected == got:
             return True, None, None
         tag = f" (record tag {record.desc.tag:04x})" if record else ""
         return False, f"{expected}{tag}", got
 
-    def dec_record_check(self, record, cycle, word, data):
-        state = self.ready_state(record, cycle)
-        if state is None:
-            return True, None, None
-        if state == 0:
-            return word != 0 or data == 0, "00000000 (no record ready)", f"{data:08x}"
+    def record_read_check(self, record, cycle, word, data):
+        if not self.ready_state(record, cycle):
+            return data == 0, "00000000 (no record ready)", f"{data:08x}"
         ok, expected, got = self.record_check(record, word, data)
         return ok, f"{expected} (record tag {record.desc.tag:04x})", got
 
@@ -391,9 +382,11 @@ class Checker:
         if level == 0:
             self.enc.hard_reset(cycle)
             self.dec.hard_reset(cycle)
-            self.regs.reset(cycle)
+            self.regs.hold(cycle)
+            self.enables.append((cycle, 0))
         else:
             self.dec.rst_release(cycle)
+            self.regs.release(cycle)
 
     # decoder
     def describe_step(self, step):
@@ -482,15 +475,12 @@ class Checker:
                 continue
             self.fail(cycle, "DSTALL with no decoded beat presented", "TVALID low", "DSTALL")
 
-        # completion pops against completion times
-        for record in self.dec.records_seen:
-            if record.pop_cycle is not None and record.pop_cycle < record.done_cycle - 4:
-                self.fail(record.pop_cycle, f"decoder record tag {record.desc.tag:04x} popped",
-                          f"not before {record.done_cycle}", "OKAY")
-            late = record.done_late if record.done_late is not None else record.done_cycle
-            for cycle in record.refused_pops:
-                if late is not None and cycle > late + 8:
-                    self.fail(cycle, f"decoder record tag {record.desc.tag:04x} pop", "OKAY", "SLVERR")
+        # decoder pushes against the queue count they found
+        for cycle, queued, taken, accepted in self.regs.full_pushes:
+            full = self.dec.queued(queued, taken, cycle) >= self.cfg.dec_desc_depth
+            if accepted == full:
+                self.fail(cycle, "decoder descriptor push with " + ("a full" if full else "room in the") + " queue",
+                          "SLVERR" if full else "OKAY", "OKAY" if accepted else "SLVERR")
 
     def full_rate(self):
         """Traffic at full line rate: no idle step but tails, and every beat exactly LAT_DEC_PORT after its LLRs.
@@ -660,9 +650,11 @@ class Checker:
         self.throughput()
         self.check_syndromes()
         self.dec.finish(self)
+        self.regs.count_frames()
         self.check_decoded()
         if self.plus.get("THROUGHPUT") == "1":
             self.full_rate()
+        self.check_irq(last_cycle)
         for cycle, what, check in sorted(self.deferred, key=lambda item: item[0]):
             ok, expected, got = check()
             if not ok:

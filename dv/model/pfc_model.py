@@ -50,6 +50,12 @@ SLVERR = 2
 (CNT_ENC_FRAMES, CNT_DEC_FRAMES, CNT_DESC_REFUSED, CNT_SLOT_LOCKED, CNT_OVERRUN, CNT_NO_DESC,
  CNT_UNDERRUN, CNT_BANK_CONFLICT, CNT_TERM_FAIL, CNT_OFIFO_OVF, CNT_ENC_SHORT, CNT_ENC_LONG,
  CNT_DEC_SHORT, CNT_DEC_LONG, CNT_DEC_LOST, CNT_CORRECTED, CNT_UNSAT) = range(17)
+
+# The specification gives no cycle for these counters. Their events may show from UNPINNED_BEFORE cycles before
+# the model's cycle to UNPINNED_AFTER cycles after it, the window that reads have always had.
+UNPINNED_COUNTERS = {CNT_TERM_FAIL, CNT_ENC_SHORT, CNT_ENC_LONG}
+UNPINNED_BEFORE = 1
+UNPINNED_AFTER = 7
 NUM_CNT = 17
 IRQ_W = 15
 
@@ -134,7 +140,8 @@ def read_spec_timing(path=SPEC_PATH):
                  "An encoder soft reset keeps a record that completes in the cycle in which ENC_SRST first reads 1 "
                  "or earlier",
                  "the tag is not 1 to 32767 ahead, modulo 2^16, of the tag of the previous accepted decoder "
-                 "descriptor"):
+                 "descriptor",
+                 "An aborted record keeps the tag of its descriptor"):
         if rule not in flat:
             raise SystemExit(f"{path}: the rule \"{rule}\" is missing")
     return timing
@@ -489,11 +496,7 @@ class Record:
     corrected: int = 0
     unsat: int = 0
     done_cycle: int = None
-    done_late: int = None     # latest completion when it depends on the sink
     popped: bool = False
-    pop_cycle: int = None
-    refused_pops: list = field(default_factory=list)
-    may_abort: bool = False    # a soft reset came inside its completion window
     found: tuple = None        # (cycle, counter) of a short or long input not yet logged
     excess_done: bool = False  # the excess beats of a long input have all been taken
 
@@ -579,7 +582,7 @@ class EncoderPath:
         return next((r for r in self.records if not r.popped), None)
 
     def open_chain(self, cycle):
-        """(slot, close cycle) of the chain open at `cycle`, close None while it is still open."""
+        """(slot, close cycle) of the chain last opened by `cycle`, close None while it is still open."""
         accepted = [r for r in self.records if r.desc.push_cycle <= cycle]
         start = max((i for i, r in enumerate(accepted) if r.desc.fresh), default=None)
         if start is None:
@@ -743,24 +746,24 @@ class EncoderPath:
 
 # REGISTERS
 class EventLog:
-    """Counter or flag history; a read near an event may see either value."""
+    """Counter or flag history, by the cycle from which each event or clear shows."""
 
     def __init__(self):
         self.events = []
         self.clears = []
 
-    def add(self, cycle, amount=1, latest=None):
-        """An event in `cycle`, or in any cycle up to `latest` when its timing is not defined."""
-        self.events.append((cycle, amount, cycle if latest is None else latest))
+    def add(self, first, amount=1, last=None):
+        """An event that shows from cycle `first`, or from some cycle up to `last` where its cycle is open."""
+        self.events.append((first, amount, first if last is None else last))
 
     def clear(self, cycle):
         self.clears.append(cycle)
 
-    def window(self, cycle, slack):
-        """Possible values at a read in `cycle`: (low, high)."""
-        base = max([c for c in self.clears if c < cycle], default=-1)
-        low = sum(a for c, a, last in self.events if base < c and last <= cycle - slack)
-        high = sum(a for c, a, _ in self.events if base - slack < c <= cycle)
+    def window(self, shown):
+        """Possible values in cycle `shown`: (low, high). An event in the cycle of a clear counts after it."""
+        base = max((c for c in self.clears if c <= shown), default=None)
+        low = sum(a for first, a, final in self.events if (base is None or first >= base) and final <= shown)
+        high = sum(a for first, a, final in self.events if (base is None or final >= base) and first <= shown)
         return low, high
 
 
@@ -769,6 +772,9 @@ class Registers:
         self.cfg = cfg
         self.paths = paths  # [encoder, decoder]
         self.epochs = []    # (first cycle, counters, irq) per hard reset
+        self.completions = {}  # ENC_FRAMES and DEC_FRAMES events per epoch, counted by count_frames
+        self.held = []         # [first, last + 1] cycles of every rst_n pulse
+        self.full_pushes = []  # (cycle, queued, taken, accepted) of decoder pushes that met a queue near full
         self.reset(0)
 
     def reset(self, cycle):
@@ -793,36 +799,73 @@ class Registers:
         self.reserved = [0, 0]   # completion entries reserved and not popped
 
     def event(self, cycle, counter, amount=1, latest=None):
-        self.counters[counter].add(cycle, amount, latest)
-        if counter < IRQ_W:
-            self.irq[counter].add(cycle, 1, latest)
+        """An event of `cycle`, or of some cycle up to `latest`."""
+        self.event_in(self.counters, self.irq, cycle, counter, amount, latest)
 
     def event_at(self, cycle, counter, amount=1, latest=None):
         """Event found after the run, logged in the counters that were live at `cycle`."""
         # The last epoch wins a tie, because the reset at cycle 0 opens a second epoch at the same cycle.
         start, counters, irq = next((e for e in reversed(self.epochs) if e[0] <= cycle), self.epochs[0])
-        counters[counter].add(cycle, amount, latest)
+        self.event_in(counters, irq, cycle, counter, amount, latest)
+
+    def hold(self, cycle):
+        """rst_n low from `cycle`: a reset of every register, and no event counts until the release."""
+        self.reset(cycle)
+        self.held.append([cycle, float("inf")])
+
+    def release(self, cycle):
+        if self.held:
+            self.held[-1][1] = cycle
+
+    def event_in(self, counters, irq, cycle, counter, amount, latest):
+        # An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1, and rst_n drops it.
+        if any(start <= cycle < end for start, end in self.held):
+            return
+        latest = cycle if latest is None else latest
+        if counter in (CNT_ENC_FRAMES, CNT_DEC_FRAMES):
+            self.completions.setdefault((id(counters), counter), (counters, irq, counter, []))[3].append(cycle)
+            return
+        if counter in UNPINNED_COUNTERS:
+            first, last = cycle - UNPINNED_BEFORE, latest + UNPINNED_AFTER
+        else:
+            first, last = cycle + 1, latest + 1
+        counters[counter].add(first, amount, last)
         if counter < IRQ_W:
-            irq[counter].add(cycle, 1, latest)
+            irq[counter].add(first, 1, last)
+
+    def count_frames(self):
+        """ENC_FRAMES and DEC_FRAMES count one record per cycle in completion order, each record in the first
+        cycle after its completion that no earlier record of its path has taken."""
+        for counters, irq, counter, completions in self.completions.values():
+            taken = -1
+            for done in sorted(completions):
+                taken = max(done + 1, taken + 1)
+                counters[counter].add(taken + 1)
+                irq[counter].add(taken + 1)
+        self.completions = {}
 
     # slot lock
-    def slot_busy(self, slot, cycle, slack=4):
-        """True, False, or None when a frame completed too close to the cycle to tell."""
-        near = False
+    @staticmethod
+    def holds_slot(record, shown):
+        """Whether an accepted record still holds its slot in cycle `shown`. A record that completes in cycle c
+        frees its slot from c + 1."""
+        return record.done_cycle is None or record.done_cycle >= shown
+
+    def slot_busy(self, slot, cycle):
+        """The lock that a write or TBL_STATUS read in `cycle` finds, as it is in the cycle before.
+
+        A chain that is still open holds its slot between frames. Once its terminated frame is accepted, that
+        frame's record holds it.
+        """
+        shown = cycle - 1
         for path in self.paths:
-            for record in path.records:
-                if record.desc.slot != slot or record.desc.push_cycle > cycle:
-                    continue
-                if record.done_cycle is None or record.done_cycle >= cycle:
-                    return True
-                if record.done_cycle >= cycle - slack:
-                    near = True
-            chain = path.open_chain(cycle)
-            if chain is not None and chain[0] == slot:
-                if chain[1] is None or chain[1] >= cycle:
-                    return True
-                near = True
-        return None if near else False
+            if any(self.holds_slot(record, shown) for record in path.records
+                   if record.desc.slot == slot and record.desc.push_cycle <= shown):
+                return True
+            chain = path.open_chain(shown)
+            if chain is not None and chain[0] == slot and chain[1] is None:
+                return True
+        return False
 
     def write(self, cycle, addr, data):
         """Apply a write; returns the expected response or None when either is possible."""
@@ -873,7 +916,7 @@ class Registers:
             index = self.tbl_addr & 0xFFFF
             self.tbl_addr = (self.tbl_addr & 0x10000) | ((index + 1) & 0xFFFF)
             if slot_word_mask(cfg, index) is None:
-                self.event(cycle, CNT_SLOT_LOCKED)
+                self.event(cycle - 1, CNT_SLOT_LOCKED)
                 return SLVERR
             return self.table_change(cycle, slot, lambda: self.table_store(slot, index, data))
         if addr == TBL_COMMIT:
@@ -891,12 +934,9 @@ class Registers:
         self.slot_code[slot] = Code.from_words(self.slot_words[slot], self.cfg)
 
     def table_change(self, cycle, slot, action):
-        busy = self.slot_busy(slot, cycle)
-        if busy:
-            self.event(cycle, CNT_SLOT_LOCKED)
+        if self.slot_busy(slot, cycle):
+            self.event(cycle - 1, CNT_SLOT_LOCKED)
             return SLVERR
-        if busy is None:
-            return ("either", action, lambda: self.event(cycle, CNT_SLOT_LOCKED))
         action()
         return OKAY
 
@@ -929,31 +969,29 @@ class Registers:
                 self.last_tag = fields["tag"]
 
         def refuse_action():
-            self.event(cycle, CNT_DESC_REFUSED)
+            self.event(cycle - 1, CNT_DESC_REFUSED)
 
         if refuse or maybe_full is True:
             refuse_action()
             return SLVERR
+        if maybe_full is None and path_index:
+            # The count the push finds is known once the slots of the takes before it are, so the run's end
+            # checks the response.
+            def outcome(accepted, action, queued=len(path.queue), taken=list(path.taken)):
+                self.full_pushes.append((cycle, queued, taken, accepted))
+                action()
+            return ("either", lambda: outcome(True, accept), lambda: outcome(False, refuse_action))
         if maybe_full is None:
             return ("either", accept, refuse_action)
         accept()
         return OKAY
 
     def pop(self, cycle, path_index):
-        path = self.paths[path_index]
-        head = path.head_record()
-        if head is None or head.done_cycle is None or head.done_cycle > cycle + 4:
+        # A pop finds the queue as it is in the cycle before its B cycle, and a record that completes in cycle c
+        # is there from c + 1.
+        head = self.paths[path_index].head_record()
+        if head is None or head.done_cycle is None or head.done_cycle > cycle - 2:
             return SLVERR
-        if head.done_cycle >= cycle - 4 or path_index == 1:
-            # Decoder records may complete late (closing beats), so the run's end checks the pop times.
-            def take():
-                head.popped = True
-                head.pop_cycle = cycle
-                self.reserved[path_index] -= 1
-
-            def refused():
-                head.refused_pops.append(cycle)
-            return ("either", take, refused)
         head.popped = True
         self.reserved[path_index] -= 1
         return OKAY
@@ -1153,10 +1191,10 @@ class DecoderPath:
         return EncoderPath.open_chain(self, cycle)
 
     def _taken_late(self, cycle, frame):
-        """Last cycle in which a descriptor taken at `cycle` may still count as queued.
+        """Last cycle in which a read may still count a descriptor taken at `cycle` as queued.
 
         A take reaches the queue TAKE_QUEUE cycles after its slot, the slot of the frame's first step for a
-        bind. The extra cycle covers a read that samples the count at the edge of the update.
+        bind. The queue shows it from the next cycle, which a read in the cycle after that returns.
         """
         margin = TAKE_QUEUE + 1
         if frame is None:
@@ -1175,28 +1213,23 @@ class DecoderPath:
             return None if self.last_bind >= cycle - 4 else True
         return None if len(self.queue) + self.lagging(cycle) >= depth else False
 
-    def queued(self, cycle):
-        """Possible queued-descriptor counts for a read in `cycle`."""
-        count = len(self.queue)
-        return set(range(count, count + self.lagging(cycle) + 1))
+    def queued(self, count, taken, cycle):
+        """Queued-descriptor count that a read or push in `cycle` finds, from the queue and takes traced by then
+        and the slots known at the end of the run."""
+        return count + sum(1 for _, slot, frame in taken if self._taken_late(slot, frame) >= cycle)
 
     def soft_reset(self, cycle):
         # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
-        # last FIFO write, so a reset at the write still aborts it.
+        # last FIFO write, and no write takes place in the reset, so one that would complete later is aborted.
         self._flush_inbox()
         for record in self.records:
             if record.status & ST_LOST:
                 continue
-            if record.done_cycle is None or record.done_cycle >= cycle:
+            if record.done_cycle is None or record.done_cycle > cycle:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
-                record.done_late = None
                 self.events.append((cycle, CNT_DEC_FRAMES, 1))
-            elif not record.steps and record.done_late is not None and record.done_late >= cycle:
-                # A record with no step completes at a time known only within a window, so a reset inside
-                # the window may abort it instead.
-                record.may_abort = True
         self.queue = []
         self.cuts.append((cycle, False))
         self._flush()
@@ -1242,6 +1275,7 @@ class DecoderPath:
             # A riding notice acts one write cycle ahead of its carrier, which is
             # the write cycle of a last data step in the slot just before.
             frame.close_rides = True
+            frame.record.done_cycle = frame.close_slot + HEAD + self.cfg.dec_latency
             last = frame.steps[-1] if frame.steps else None
             if last is not None and last.data and last.slot == frame.close_slot - 1:
                 frame.err_last = True
@@ -1347,18 +1381,16 @@ class DecoderPath:
             self.desc_slot = self.last_slot = frame.empty_slot
             if pending is not None:
                 pending.hold = frame.empty_slot
-            record.done_cycle = cycle
-            record.done_late = frame.empty_slot + latency + 8
+            record.done_cycle = frame.empty_slot + latency + 1
         elif frame.short and cycle > frame.steps[-1].slot:
             # The end comes after the last step has passed, so a close notice follows it.
             self._settle_close()
             frame.close_slot = self._next_slot(cycle)
             self.close = frame
-            record.done_cycle = frame.close_slot + latency
-            record.done_late = record.done_cycle + 8
+            record.done_cycle = frame.close_slot + latency + 1
         else:
             frame.err_last = frame.short and frame.steps[-1].data
-            record.done_cycle = frame.steps[-1].slot + latency
+            record.done_cycle = frame.steps[-1].slot + latency + 1
         self.frame = None
         self.state = "drop"
 
@@ -1725,9 +1757,6 @@ class DecoderPath:
             record.corrected, record.unsat = self.statistics(frame)
             if frame.overflow:
                 record.status |= ST_OFIFO
-            if frame.close_write is not None:
-                late = record.done_late if record.done_late is not None else record.done_cycle
-                record.done_late = max(late, frame.close_write + 2)
             done = record.done_cycle
             checker.regs.event_at(done, CNT_DEC_FRAMES)
             checker.regs.event_at(done, CNT_CORRECTED, record.corrected)
