@@ -9,7 +9,8 @@ import numpy as np  # noqa: E402
 import check_galois  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
-ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
+# A read sorts ahead of a write in the same cycle, because it returns the value from before the write
+ORDER = {"RST": 0, "AXR": 1, "AXW": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
 READ_SLACK = 8  # cycles before a counter read in which an event may or may not show
@@ -50,7 +51,7 @@ def read_trace(path):
         cycle, kind = int(parts[0]), parts[1]
         fields = [int(x, 16) for x in parts[2:]]
         if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
-            # A soft reset that is set sorts after the other transfers of its B cycle, a release before them.
+            # A soft reset that is set sorts after the other transfers of its B cycle, a release before the streams.
             # The bit is already 1 in that cycle, so the LLR beats of the cycle are ignored (see on_llr).
             kind = "AXWC"
         events.append((cycle, ORDER.get(kind, len(ORDER)), number, kind, fields))
@@ -70,6 +71,10 @@ class Checker:
         self.seed = self.plus.get("SEED", self.plus.get("verilator+seed", "?"))
         self.trace = read_trace(trace)
         self.dec_srst_set = {cycle for cycle, _, _, kind, fields in self.trace if kind == "AXWC" and fields[1] & 2}
+        # A TBL_DATA read and write in one cycle both use the old index, which then advances by two
+        table_cycles = [{cycle for cycle, _, _, what, fields in self.trace if what == kind and fields[0] == pm.TBL_DATA}
+                        for kind in ("AXR", "AXW")]
+        self.table_pairs = table_cycles[0] & table_cycles[1]
         self.enc = pm.EncoderPath(cfg)
         self.dec = pm.DecoderPath(cfg)
         self.regs = pm.Registers(cfg, [self.enc, self.dec])
@@ -108,6 +113,9 @@ class Checker:
     # host
     def on_axw(self, cycle, addr, data, resp):
         result = self.regs.write(cycle, addr, data)
+        if addr == pm.TBL_DATA and cycle in self.table_pairs:
+            index = (self.regs.tbl_addr + 1) & 0xFFFF
+            self.regs.tbl_addr = (self.regs.tbl_addr & 0x10000) | index
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
@@ -127,7 +135,10 @@ class Checker:
                 self.fail(cycle, what, f"{exact[addr]:08x}/{pm.OKAY}", f"{data:08x}/{resp}")
             return
         if addr == pm.TBL_DATA:
+            index = regs.tbl_addr
             value, expected_resp = regs.tbl_read()
+            if cycle in self.table_pairs:
+                regs.tbl_addr = index
             if expected_resp is None:
                 if data != 0:
                     self.fail(cycle, what + " (reserved index)", "00000000", f"{data:08x}")

@@ -489,6 +489,10 @@ package pfc_tb_pkg;
           "WB": begin
             write_line(text, path, line_number);
           end
+          "WR": begin
+            if ($sscanf(text, "WR %h %h %h", addr, data, resp) != 3) bad_line(path, line_number);
+            write_read(addr[15:0], data, resp[1:0], $sformatf("%s:%0d", path, line_number));
+          end
           "R": begin
             if ($sscanf(text, "R %h %h %h %h", addr, data, mask, resp) != 4)
               bad_line(path, line_number);
@@ -525,6 +529,16 @@ package pfc_tb_pkg;
       end
       $fclose(fd);
       done = 1'b1;
+    endtask
+
+    // The read leaves in the cycle of the write and is checked from the trace only
+    task write_read(logic [15:0] addr, logic [31:0] data, logic [1:0] resp, string what);
+      logic [31:0] read_data;
+      logic [ 1:0] read_resp;
+      fork
+        write_expect(addr, data, resp, what);
+        read(addr, read_data, read_resp);
+      join
     endtask
 
     // Writes of one line go back to back, each expecting OKAY
