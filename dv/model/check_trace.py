@@ -139,9 +139,17 @@ class Checker:
             value, expected_resp = regs.tbl_read()
             if cycle in self.table_pairs:
                 regs.tbl_addr = index
+            slot, word = index >> 16 & 1, index & 0xFFFF
             if expected_resp is None:
                 if data != 0:
                     self.fail(cycle, what + " (reserved index)", "00000000", f"{data:08x}")
+            elif word not in regs.slot_words[slot]:
+                # Table words have no reset value, so a word not written since rst_n may hold anything in its
+                # fields. The bits above the stored width of the fields still read zero.
+                mask = pm.slot_word_mask(cfg, word)
+                if data & ~mask or resp != pm.OKAY:
+                    self.fail(cycle, what + f" (word {word:03x} of slot {slot}, not written since reset)",
+                              f"bits {mask:08x} at most/{pm.OKAY}", f"{data:08x}/{resp}")
             elif (data, resp) != (value, expected_resp):
                 self.fail(cycle, what, f"{value:08x}/{expected_resp}", f"{data:08x}/{resp}")
             return
