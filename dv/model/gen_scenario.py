@@ -87,6 +87,12 @@ class Scenario:
             self.dec_tag = None
         self.host.append(f"W {addr:x} {data:x} {resp:x}")
 
+    def wr(self, addr, data, resp=0):
+        """A write and a read of one register in the same cycle. The model checks the read from the trace."""
+        if addr == pm.CTRL and data & 2:
+            self.dec_tag = None
+        self.host.append(f"WR {addr:x} {data:x} {resp:x}")
+
     def r(self, addr, data, mask=0xFFFFFFFF, resp=0):
         self.host.append(f"R {addr:x} {data:x} {mask:x} {resp:x}")
 
@@ -2738,7 +2744,7 @@ def dec_tag_order(cfg, seed, name):
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
 
-def regress_stream(sc, extra=None, later=None):
+def regress_stream(sc, extra=None, later=None, newer=None):
     """Frames of random length, rate and fate on LLR in, with jitter, bursts, sink stalls and soft resets."""
     cfg = sc.cfg
     rng = sc.rng
@@ -2802,18 +2808,28 @@ def regress_stream(sc, extra=None, later=None):
             trailing = []
         waiting.append(trailing)
 
+    # Groups of the fourth generator come last and take their draws from it
+    old_groups = len(groups)
+    draw = {key: newer is not None and newer.random() < weight for key, weight in NEWER_STREAM.items()}
+    if draw["tiny"]:
+        groups.append(tiny_group(sc, newer))
+        waiting.append([])
+
     # The pause before a group goes to its first frame that is sent.
     stream = LlrStream(sc)
     pause = 0
     for index, group in enumerate(groups):
+        owner = rng if index < old_groups else newer
         if index:
             pause += cfg.dec_latency + 600
         for frame in group:
             if pause and frame.get("fate") != "lost":
                 frame["pause"] = pause
                 pause = 0
+            saved, sc.rng = sc.rng, owner
             stream.add(frame)
-            if frame.get("fate") in ("short", "noeof"):
+            sc.rng = saved
+            if frame.get("fate") in ("short", "noeof") and "keep" not in frame:
                 frame["keep"] = rng.randint(1, max(1, len(frame["halves"]) - 1))
     counts = [sum(1 for frame in group if frame.get("fate") != "nodesc") for group in groups]
     pushed = 0
@@ -2824,20 +2840,41 @@ def regress_stream(sc, extra=None, later=None):
             # Only the lost descriptors that were accepted stay queued.
             group_ends.append(len(sc.host))
             sc.q(pm.DEC_Q_STATUS, sum(frame["tag"] in sc.outstanding[1] for frame in waiting[index - 1]), 0xFF)
-            if rng.random() < 0.25:
+            owner = rng if index < old_groups else newer
+            if owner.random() < 0.25:
                 sc.comment("decoder soft reset between groups")
                 sc.w(pm.CTRL, 2)
-                sc.idle(rng.randint(1, 20))
+                if draw["srst_access"]:
+                    srst_accesses(sc, newer, 2, count=newer.randint(4, 12))
+                sc.idle(owner.randint(1, 20))
                 sc.w(pm.CTRL, 0)
                 sc.last_term[1] = 1
                 sc.drain(1)
+            if draw["pairs"] and newer.random() < 0.5:
+                same_cycle_pairs(sc, newer)
         while len(sc.outstanding[1]) + count > cfg.cmpl_depth:
             sc.pop_record(1)
-        stream.push_descriptors(pushed, count)
+        first = len(sc.outstanding[1])
+        if draw["cfg_chain"]:
+            # DEC_CFG changes inside a chain, which its continuous frames must not take
+            for frame in [frame for frame in stream.frames if frame.get("fate") != "nodesc"][pushed:pushed + count]:
+                if not sc.last_term[1] and newer.random() < 0.5:
+                    sc.w(pm.DEC_CFG, *dec_cfg_value(sc, newer))
+                sc.push(1, frame["length"], frame["slot"], frame["rate"], frame["term"], tag=frame["tag"])
+        else:
+            stream.push_descriptors(pushed, count)
+        if draw["locked"] and index == 0:
+            # The first group's beats start only after these lines, and a late push never moves its descriptors
+            kept = {frame["tag"]: frame for frame in stream.frames if frame.get("fate") in (None, "long")}
+            slots = sorted({kept[tag]["slot"] for tag in sc.outstanding[1][first:] if tag in kept})
+            if slots:
+                locked_slot_writes(sc, newer, newer.choice(slots))
         pushed += count
         if index == 0:
             start = host_time(sc)
     group_ends.append(len(sc.host))
+    if draw["pairs"]:
+        same_cycle_pairs(sc, newer)
     beats = stream.write(noisy(sc, rng.choice((0.0, 0.5, 0.7))), start)
     finish_at = len(sc.host)
     finish(sc)
@@ -2860,6 +2897,40 @@ def regress_stream(sc, extra=None, later=None):
             refused_tag_push(sc, later, later.choice(polls))
         if later.random() < 0.4:
             late_push(sc, later, groups, beats, cfg.dec_latency + 600)
+    if newer is not None:
+        stream_newer(sc, newer, draw, beats)
+
+
+NEWER_STREAM = {"tiny": 0.25, "srst_access": 0.5, "pairs": 0.25, "cfg_chain": 0.25, "locked": 0.3, "sink": 0.3,
+                "reset_access": 0.5, "timed": 0.3, "full": 0.25}
+
+
+def stream_newer(sc, newer, draw, beats):
+    """Draws of the fourth generator that go in once the stream is written: register accesses in the soft
+    reset under traffic, a sink that pulses TREADY, and the episodes behind the final drain."""
+    cfg = sc.cfg
+    marker = "# decoder soft reset under traffic"
+    if draw["reset_access"] and marker in sc.host:
+        # A short list, because LLR beats are ignored for as long as the reset is held
+        at = sc.host.index(marker) + 3
+        saved, sc.host = sc.host, []
+        srst_accesses(sc, newer, 2, count=newer.randint(2, 6), pops=False)
+        lines, sc.host = sc.host, saved
+        sc.host[at:at] = lines
+    if draw["sink"]:
+        sc.args += [f"+SINK_READY_PCT={newer.choice((10, 30, 50, 90))}",
+                    f"+SINK_STALL_BURST={newer.choice((1, 1, 2, 5))}"]
+        stalls = [(newer.randint(1, 400), newer.choice((150, 300))) for _ in range(newer.randint(0, 3))]
+        sc.sink = sorted(sc.sink + stalls)
+    episodes = False
+    if draw["timed"] and not sc.info:
+        enc_timed_episode(sc, newer, stream_start_cycle(sc, beats))
+        episodes = True
+    if draw["full"]:
+        full_queues(sc, newer, (0, 1))
+        episodes = True
+    if episodes:
+        sc.read_counters()
 
 
 def beat_cycles(beats):
@@ -3004,7 +3075,7 @@ def stream_reset(sc, extra, beats, group_ends, pause):
         sc.host[poll] = f"Q {pm.DEC_Q_STATUS:x} 0 ff 200000"
 
 
-def regress_loopback(sc, extra=None):
+def regress_loopback(sc, extra=None, newer=None):
     """Random frames through both paths, with backpressure, a slow sink and soft resets."""
     cfg = sc.cfg
     rng = sc.rng
@@ -3012,36 +3083,50 @@ def regress_loopback(sc, extra=None):
     frames = random_frames(sc, rng.randint(6, 16), 5 * cfg.m_max, short_long=short_long)
     cut = rng.randrange(len(frames)) if rng.random() < 0.5 else None
     hard = extra.randrange(1, len(frames)) if extra and extra.random() < 0.15 else None
+    draw = {key: newer is not None and newer.random() < weight for key, weight in NEWER_LOOPBACK.items()}
     for i, frame in enumerate(frames):
         for path in (0, 1):
             if i >= 3 and sc.outstanding[path]:
                 sc.pop_record(path)
         if i == cut:
             path = rng.randrange(2)
-            sc.comment(f"soft reset of path {path} under traffic")
-            if path == 0:
+            ctrl = 3 if draw["both"] else 1 << path
+            sc.comment("soft reset of both paths under traffic" if ctrl == 3
+                       else f"soft reset of path {path} under traffic")
+            if ctrl & 1:
                 # Only the frame in flight may be cut, because beats of a flushed queued frame
                 # would wait at info in with no descriptor to the end of the run.
                 sc.q(pm.ENC_Q_STATUS, 0, 0xFF)
             sc.idle(rng.randint(0, 3 * cfg.m_max))
-            sc.w(pm.CTRL, 1 << path)
+            sc.w(pm.CTRL, ctrl)
             if extra and extra.random() < 0.5:
                 sc.push(path, frame["length"], frame["slot"], 0, 1, tag=0xFFFF, expect=pm.SLVERR)
+            if draw["srst_access"]:
+                srst_accesses(sc, newer, ctrl)
             sc.idle(rng.randint(1, 40))
             sc.w(pm.CTRL, 0)
-            sc.last_term[path] = 1
-            sc.drain(path)
+            for reset_path in (0, 1):
+                if ctrl >> reset_path & 1:
+                    sc.last_term[reset_path] = 1
+                    sc.drain(reset_path)
             sc.idle(cfg.dec_latency + 400)
         if extra:
             # A hard reset right after a cut or a long frame could leave information beats that are still to
             # be dropped, and they would then start the next frame.
             long_before = i and frames[i - 1].get("beats", 0) > frames[i - 1]["length"]
             host_extras(sc, extra, frames[:i], i == hard and i != cut and not long_before)
+        if draw["pairs"] and newer.random() < 0.3:
+            same_cycle_pairs(sc, newer)
         for path in (0, 1):
             sc.push(path, frame["length"], frame["slot"], frame["rate"], frame["term"],
                     tag=frame.setdefault("tag", (0x100 + i) & 0xFFFF))
+        if draw["locked"] and newer.random() < 0.3 and sc.outstanding[1][-1:] == [frame["tag"]]:
+            locked_slot_writes(sc, newer, frame["slot"])
         sc.frame_beats(frame["length"], beats=frame.get("beats"), marker_rate=0.05)
     finish(sc)
+    if draw["full"]:
+        full_queues(sc, newer, (1,))
+        sc.read_counters()
     args = [f"+SINK_READY_PCT={rng.choice((100, 95, 60, 30))}", f"+SINK_STALL_BURST={rng.choice((1, 3, 20))}",
             f"+CODED_READY_PCT={rng.choice((100, 100, 80))}"]
     if extra:
@@ -3054,6 +3139,9 @@ def regress_loopback(sc, extra=None):
             args[2] = f"+CODED_READY_PCT={extra.choice((10, 30, 50))}"
         args.append(f"+INFO_GAP_PCT={extra.choice((0, 0, 0, 10, 50))}")
     loopback_args(sc, rng.choice((300, 600, 750)), delay=rng.randint(1, 9), extra=args)
+
+
+NEWER_LOOPBACK = {"both": 0.3, "srst_access": 0.5, "pairs": 0.3, "locked": 0.3, "full": 0.25}
 
 
 def host_extras(sc, extra, sent, hard):
@@ -3101,6 +3189,228 @@ def host_extras(sc, extra, sent, hard):
         sc.w(pm.IRQ_STATUS, extra.getrandbits(15))
 
 
+# HOST DRAWS OF THE FOURTH GENERATOR
+REGISTERS = (pm.ID, pm.VERSION, pm.BUILD0, pm.BUILD1, pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE, pm.LAT_DEC,
+             pm.LAT_DEC_PORT_REG, pm.LAT_ENC_REG, pm.ENC_DESC_LEN, pm.ENC_DESC_PUSH, pm.ENC_Q_STATUS,
+             pm.ENC_CMPL_W0, pm.ENC_CMPL_W1, pm.ENC_CMPL_POP, pm.DEC_DESC_LEN, pm.DEC_DESC_PUSH, pm.DEC_Q_STATUS,
+             pm.DEC_CMPL_W0, pm.DEC_CMPL_W1, pm.DEC_CMPL_W2, pm.DEC_CMPL_W3, pm.DEC_CMPL_POP, pm.TBL_ADDR,
+             pm.TBL_DATA, pm.TBL_COMMIT, pm.TBL_STATUS) + tuple(pm.COUNTERS + 4 * i for i in range(pm.NUM_CNT))
+
+
+def dec_cfg_value(sc, rng):
+    if rng.random() < 0.1:
+        return rng.choice((0, sc.cfg.num_proc + 1, 255)) | 1 << 8, pm.SLVERR
+    return rng.randint(1, sc.cfg.num_proc) | rng.choice((0, 1, 1, 2, 3, 31)) << 8, pm.OKAY
+
+
+def register_write(sc, rng, addr, ctrl=0, pair=False):
+    """A write that leaves the generator's view of the block as it was, alone or with a read in its cycle."""
+    if addr == pm.DEC_CFG:
+        data, resp = dec_cfg_value(sc, rng)
+    elif addr == pm.CTRL:
+        data, resp = ctrl, pm.OKAY
+    elif addr in (pm.IRQ_ENABLE, pm.IRQ_STATUS):
+        data, resp = rng.getrandbits(pm.IRQ_W), pm.OKAY
+    elif addr in (pm.ENC_DESC_LEN, pm.DEC_DESC_LEN):
+        data, resp = rng.getrandbits(24), pm.OKAY
+    elif addr == pm.TBL_ADDR:
+        data, resp = rng.getrandbits(17), pm.OKAY
+    elif pm.COUNTERS <= addr < pm.COUNTERS + 4 * pm.NUM_CNT:
+        data, resp = rng.getrandbits(32), pm.OKAY
+    else:
+        data, resp = rng.getrandbits(32), pm.SLVERR
+    (sc.wr if pair else sc.w)(addr, data, resp)
+
+
+PAIR_TARGETS = (pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE, pm.ENC_DESC_LEN, pm.DEC_DESC_LEN, pm.TBL_ADDR,
+                pm.ID, pm.LAT_DEC, pm.COUNTERS + 4 * pm.CNT_ENC_FRAMES, pm.COUNTERS + 4 * pm.CNT_DEC_FRAMES,
+                pm.COUNTERS + 4 * pm.CNT_CORRECTED)
+
+
+def srst_accesses(sc, rng, ctrl, count=None, pops=True):
+    """Host traffic while the soft resets in `ctrl` are held: a read of every register, a write to every
+    writable one that leaves the slots and queues alone, refused pushes and, with `pops`, record pops.
+
+    Table words and commits are left out, because the lock of a slot still depends on the other path. About a
+    third of the writes take a read of the same register in their cycle. A reset whose hold must stay short
+    takes `count` of the accesses.
+    """
+    cfg = sc.cfg
+    actions = [("read", addr) for addr in REGISTERS]
+    actions += [("write", addr) for addr in (pm.CTRL, pm.DEC_CFG, pm.IRQ_STATUS, pm.IRQ_ENABLE, pm.ENC_DESC_LEN,
+                                             pm.DEC_DESC_LEN, pm.TBL_ADDR, pm.ID, pm.LAT_ENC_REG, pm.TBL_STATUS,
+                                             pm.COUNTERS + 4 * rng.randrange(pm.NUM_CNT))]
+    actions += [("push", path) for path in (0, 1) if ctrl >> path & 1]
+    if pops:
+        actions += [("pop", path) for path in (0, 1) if ctrl >> path & 1]
+    rng.shuffle(actions)
+    if count is not None:
+        actions = actions[:count]
+    sc.comment(f"host accesses with CTRL at {ctrl}")
+    for kind, target in actions:
+        if kind == "read":
+            sc.x(target)
+        elif kind == "write":
+            register_write(sc, rng, target, ctrl, pair=rng.random() < 0.3)
+        elif kind == "push":
+            sc.push(target, rng.randint(1, 4 * cfg.m_max), rng.randrange(2), rng.randrange(4), rng.randrange(2),
+                    tag=rng.getrandbits(16), expect=pm.SLVERR)
+        elif sc.outstanding[target]:
+            sc.pop_record(target)
+
+
+def same_cycle_pairs(sc, rng):
+    """Writes of registers that a read of the same register meets in its cycle."""
+    sc.comment("writes with a read of the same register in their cycle")
+    for _ in range(rng.randint(1, 4)):
+        register_write(sc, rng, rng.choice(PAIR_TARGETS), ctrl_value(sc), pair=True)
+
+
+def ctrl_value(sc):
+    """CTRL as the host lines so far leave it."""
+    for line in reversed(sc.host):
+        if line.startswith((f"W {pm.CTRL:x} ", f"WR {pm.CTRL:x} ")):
+            return int(line.split()[2], 16) & 3
+    return 0
+
+
+def table_word_pair(sc, rng):
+    """A table word written again with a read of TBL_DATA in its cycle, then TBL_ADDR and a new commit.
+
+    The read returns the word before the write and both use the old index, which then advances by two. The
+    word keeps its value, so the slot holds the same code after the commit. A reserved index is refused and
+    counted in SLOT_LOCKED, and its read returns zero.
+    """
+    slot = rng.randrange(2)
+    words = sc.codes[sc.slot_index[slot]][1]
+    index = rng.choice(sorted(words))
+    sc.comment(f"table word {index:#x} of slot {slot} written with a read in its cycle")
+    sc.w(pm.TBL_ADDR, slot << 16 | index)
+    sc.wr(pm.TBL_DATA, words[index])
+    sc.x(pm.TBL_ADDR)
+    if rng.random() < 0.5:
+        sc.w(pm.TBL_ADDR, slot << 16 | 0x103)
+        sc.wr(pm.TBL_DATA, rng.getrandbits(32), pm.SLVERR)
+        sc.x(pm.TBL_ADDR)
+    sc.w(pm.TBL_COMMIT, slot)
+    sc.x(pm.TBL_STATUS)
+
+
+def locked_slot_writes(sc, rng, slot):
+    """A commit and a table word to a slot that a queued or running frame names, both refused."""
+    sc.comment(f"commit and table word to slot {slot}, which a queued frame names")
+    sc.w(pm.TBL_COMMIT, slot, pm.SLVERR)
+    if rng.random() < 0.5:
+        sc.w(pm.TBL_ADDR, slot << 16 | rng.choice(sorted(sc.codes[sc.slot_index[slot]][1])))
+        sc.w(pm.TBL_DATA, rng.getrandbits(32), pm.SLVERR)
+    sc.x(pm.TBL_STATUS)
+
+
+def full_queues(sc, rng, paths):
+    """Pushes at a full descriptor queue and at a full completion queue, with soft resets that flush them.
+
+    The descriptors are pushed with no traffic behind them, so none of them starts. The queue then holds its
+    depth and the next push is refused. A soft reset aborts the queued frames, and their records stay until
+    the completion queue is full and a further push is refused for want of an entry.
+    """
+    cfg = sc.cfg
+    if sc.dec_tag is not None:
+        sc.tag = (sc.dec_tag + 1) & 0xFFFF
+    for path in paths:
+        depth = cfg.dec_desc_depth if path else cfg.enc_desc_depth
+        name = "decoder" if path else "encoder"
+        sc.comment(f"{name} pushes at a full descriptor queue and a full completion queue")
+        while len(sc.outstanding[path]) < cfg.cmpl_depth:
+            batch = min(depth, cfg.cmpl_depth - len(sc.outstanding[path]))
+            for _ in range(batch):
+                slot = sc.last_slot[path] if not sc.last_term[path] else rng.randrange(2)
+                sc.push(path, rng.randint(1, 3 * cfg.m_max), slot, rng.randrange(4), int(rng.random() < 0.7),
+                        tag=take_tag(sc))
+            if batch == depth:
+                sc.push(path, 1, rng.randrange(2), 0, 1, tag=take_tag(sc), expect=pm.SLVERR)
+            sc.x(pm.DEC_Q_STATUS if path else pm.ENC_Q_STATUS)
+            sc.w(pm.CTRL, 1 << path)
+            if rng.random() < 0.3:
+                srst_accesses(sc, rng, 1 << path, count=rng.randint(4, 12), pops=False)
+            sc.idle(rng.randint(1, 20))
+            sc.w(pm.CTRL, 0)
+            sc.last_term[path] = 1
+        sc.push(path, 1, rng.randrange(2), 0, 1, tag=take_tag(sc))
+        assert len(sc.outstanding[path]) == cfg.cmpl_depth, sc.name
+        sc.drain(path)
+
+
+def enc_timed_episode(sc, rng, start):
+    """Two encoder frames from a known cycle, and a pop, a counter clear or an IRQ_STATUS clear in a cycle
+    around the completion of the second one.
+
+    The first frame completes long before, so the pop takes its record while the second record completes.
+    The information beats are taken back to back from `start`, which must lie ahead of the host.
+    """
+    cfg = sc.cfg
+    enc = pm.EncoderPath(cfg)
+    action = rng.choice(("pop", "counter", "irq"))
+    sc.comment(f"encoder {action} at the completion of a record")
+    if action == "irq":
+        sc.w(pm.IRQ_ENABLE, 1 << pm.CNT_ENC_FRAMES)
+    slot = 0 if sc.last_term[0] else sc.last_slot[0]
+    code = sc.slot_code[slot]
+    cycle = start
+    tails = 0
+    for length, rate in ((rng.randint(1, 4), rng.randrange(4)), (rng.randint(1, 3 * code.m), rng.randrange(4))):
+        tag = take_tag(sc)
+        sc.push(0, length, slot, rate, 1, tag=tag)
+        enc.push(pm.Descriptor(0, length, slot, rate, 1, tag, code, True, 0))
+        for step in range(length):
+            data = rng.getrandbits(32) & cfg.lane_mask
+            enc.info(cycle, data, 0, int(step == length - 1))
+            sc.info.append((start - INFO_FIRST if cycle == start else 0, data, 0, int(step == length - 1)))
+            cycle += 1
+        last_info = cycle - 1
+        tail = sum(1 for half in enc.halves if half.info_cycle is None and half.first) - tails
+        tails += tail
+        cycle += tail
+    done = last_info + tail + pm.LAT_ENC + len(enc.halves) % 2 + 1
+    at = done + rng.choice((-2, -1, 0, 0, 0, 1, 2))
+    sc.comment(f"second record estimated to complete at {done}, host write at {at}")
+    sc.until(start)
+    if action == "pop":
+        sc.q(pm.ENC_Q_STATUS, 1 << 16, 1 << 16)
+        sc.x(pm.ENC_CMPL_W0)
+        sc.x(pm.ENC_CMPL_W1)
+        sc.until(at - HOST_WRITE)
+        sc.w(pm.ENC_CMPL_POP, 0)
+        sc.outstanding[0].pop(0)
+    elif action == "counter":
+        sc.until(at - HOST_WRITE)
+        sc.w(pm.COUNTERS + 4 * pm.CNT_ENC_FRAMES, 0)
+    else:
+        sc.until(at - HOST_WRITE)
+        sc.w(pm.IRQ_STATUS, 1 << pm.CNT_ENC_FRAMES)
+    sc.x(pm.IRQ_STATUS)
+    sc.drain(0)
+    sc.x(pm.COUNTERS + 4 * pm.CNT_ENC_FRAMES)
+
+
+def tiny_group(sc, rng):
+    """A chain of one-step frames and one-half short frames, so that frame ends fall in either half and two
+    frames can start and end in one beat."""
+    slot = rng.randrange(2)
+    group = []
+    for _ in range(rng.randint(3, sc.cfg.dec_desc_depth - 1)):
+        frame = {"length": rng.randint(1, 2), "slot": slot, "rate": rng.randrange(4), "term": 0, "burst": True}
+        if rng.random() < 0.4:
+            frame.update(fate="short", keep=1)
+        group.append(frame)
+    group.append({"length": rng.randint(1, 9), "slot": slot, "rate": rng.randrange(4), "term": 1})
+    return group
+
+
+def stream_start_cycle(sc, beats):
+    """A cycle safely behind the host once the LLR stream and the final drain are done."""
+    return beat_cycles(beats)[-1] + 2 * sc.cfg.dec_latency + 12 * len(sc.host) + 3000
+
+
 def regress(seed, out):
     """One random scenario; returns its name and build text."""
     rng = random.Random(seed)
@@ -3121,10 +3431,15 @@ def regress(seed, out):
     # Draws added with the pinned comparison slots, the encoder reset rule and the decoder tag order come from
     # a third generator, for the same reason.
     later = random.Random((2 << 32) + seed)
+    # Draws added with the host accesses in soft resets, the same-cycle requests, the full queues and the
+    # frame ends in every half come from a fourth generator
+    newer = random.Random((3 << 32) + seed)
+    if newer.random() < 0.25:
+        table_word_pair(sc, newer)
     if kind == "stream":
-        regress_stream(sc, extra, later)
+        regress_stream(sc, extra, later, newer)
     else:
-        regress_loopback(sc, extra)
+        regress_loopback(sc, extra, newer)
     sc.args[1] = "+MAX_CYCLES=2000000"
     sc.write(out)
     return name, cfg_text(cfg)
