@@ -565,6 +565,7 @@ class EncoderPath:
         self.steps = []  # unpunctured steps not yet seen at the probe
         self.completing = []  # records whose completion cycle a soft reset can still overtake
         self.cut_cycle = cycle
+        self.soft_cuts = []  # cycle of every soft reset since the hard reset
 
     def push(self, desc):
         record = Record(desc, status=ST_TERMINATED if desc.term else 0)
@@ -587,7 +588,10 @@ class EncoderPath:
         for record in accepted[start:]:
             if record.desc.term or record.status & ST_ABORTED:
                 return (record.desc.slot, record.done_cycle)
-        return (accepted[start].desc.slot, None)
+        # A soft reset ends the chain even when every frame of it completed before the reset, because the
+        # next frame on the path starts fresh.
+        cut = next((c for c in self.soft_cuts if c >= accepted[start].desc.push_cycle), None)
+        return (accepted[start].desc.slot, cut)
 
     def maybe_full(self, cycle, depth):
         if len(self.pending()) < depth:
@@ -635,6 +639,7 @@ class EncoderPath:
         self.halves = []
         self.steps = []
         self.cut_cycle = cycle
+        self.soft_cuts.append(cycle)
         self.irregular = True
 
     # steps
@@ -1151,6 +1156,10 @@ class DecoderPath:
 
     def open_chain(self, cycle):
         return EncoderPath.open_chain(self, cycle)
+
+    @property
+    def soft_cuts(self):
+        return [cut for cut, hard in self.cuts if not hard]
 
     def _taken_late(self, cycle, frame):
         """Last cycle in which a descriptor taken at `cycle` may still count as queued.
