@@ -438,7 +438,7 @@ def model_path(sc, stream, beats):
 def model_counts(dec):
     """Counter events of a dry run, overruns included."""
     counts = {}
-    for _, counter, amount in dec.events:
+    for _, counter, amount, *_ in dec.events:
         counts[counter] = counts.get(counter, 0) + amount
     if dec.overruns:
         counts[pm.CNT_OVERRUN] = counts.get(pm.CNT_OVERRUN, 0) + len(dec.overruns)

@@ -624,6 +624,9 @@ class EncoderPath:
         for record in self.completing:
             record.done_cycle = None
         self.completing = []
+        # Aborted records complete in order, one per cycle like any completions, so each can come a cycle
+        # after the one ahead of it.
+        aborted = 0
         for record in self.records:
             if record.found:
                 self._log_found(record, float("inf"))
@@ -631,7 +634,9 @@ class EncoderPath:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = 0
                 record.done_cycle = cycle
-                self.events.append((cycle, CNT_ENC_FRAMES, 1))
+                record.done_late = cycle + aborted
+                self.events.append((cycle, CNT_ENC_FRAMES, 1, cycle + aborted))
+                aborted += 1
         self.dropping = self.mid_frame
         self.mid_frame = False
         self.queue = []
@@ -765,7 +770,7 @@ class EventLog:
         """Possible values at a read in `cycle`: (low, high)."""
         base = max([c for c in self.clears if c < cycle], default=-1)
         low = sum(a for c, a, last in self.events if base < c and last <= cycle - slack)
-        high = sum(a for c, a, _ in self.events if base - slack < c <= cycle)
+        high = sum(a for c, a, last in self.events if base - slack < last and c <= cycle)
         return low, high
 
 
@@ -1193,6 +1198,8 @@ class DecoderPath:
         # Lost takes that this reset cancels were never marked lost. A record completes in the cycle after its
         # last FIFO write, so a reset at the write still aborts it.
         self._flush_inbox()
+        # Aborted records complete in order, one per cycle, as in the encoder path
+        aborted = 0
         for record in self.records:
             if record.status & ST_LOST:
                 continue
@@ -1200,8 +1207,9 @@ class DecoderPath:
                 record.status = ST_ABORTED | (record.status & ST_TERMINATED)
                 record.steps = record.corrected = record.unsat = 0
                 record.done_cycle = cycle
-                record.done_late = None
-                self.events.append((cycle, CNT_DEC_FRAMES, 1))
+                record.done_late = cycle + aborted
+                self.events.append((cycle, CNT_DEC_FRAMES, 1, cycle + aborted))
+                aborted += 1
             elif not record.steps and record.done_late is not None and record.done_late >= cycle:
                 # A record with no step completes at a time known only within a window, so a reset inside
                 # the window may abort it instead.
