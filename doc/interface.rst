@@ -514,6 +514,9 @@ in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
 whose step a soft reset flushes before that cycle is not counted.
 
+The ``irq`` pin is registered. In each cycle it shows the OR of
+IRQ_STATUS AND IRQ_ENABLE of the cycle before.
+
 An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1,
 so the first read that returns it is one whose RVALID is first asserted at
 the edge that ends cycle c + 1. DEC_LOST counts in the cycle in which the

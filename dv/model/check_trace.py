@@ -9,10 +9,11 @@ import numpy as np  # noqa: E402
 import check_galois  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
-ORDER = {"RST": 0, "AXW": 1, "AXR": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
+# A read sorts ahead of a write in the same cycle, because it returns the value from before the write
+ORDER = {"RST": 0, "AXR": 1, "AXW": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW": 6, "CODED": 7, "LLR": 8,
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
-IRQ_LAG = 1  # the irq pin may follow IRQ_STATUS AND IRQ_ENABLE up to this many cycles late
+IRQ_LAG = 1  # the irq pin is registered, so it follows IRQ_STATUS AND IRQ_ENABLE this many cycles late
 
 
 class Mismatch(Exception):
@@ -49,7 +50,7 @@ def read_trace(path):
         cycle, kind = int(parts[0]), parts[1]
         fields = [int(x, 16) for x in parts[2:]]
         if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
-            # A soft reset that is set sorts after the other transfers of its B cycle, a release before them.
+            # A soft reset that is set sorts after the other transfers of its B cycle, a release before the streams.
             # The bit is already 1 in that cycle, so the LLR beats of the cycle are ignored (see on_llr).
             kind = "AXWC"
         events.append((cycle, ORDER.get(kind, len(ORDER)), number, kind, fields))
@@ -69,6 +70,10 @@ class Checker:
         self.seed = self.plus.get("SEED", self.plus.get("verilator+seed", "?"))
         self.trace = read_trace(trace)
         self.dec_srst_set = {cycle for cycle, _, _, kind, fields in self.trace if kind == "AXWC" and fields[1] & 2}
+        # A TBL_DATA read and write in one cycle both use the old index, which then advances by two
+        table_cycles = [{cycle for cycle, _, _, what, fields in self.trace if what == kind and fields[0] == pm.TBL_DATA}
+                        for kind in ("AXR", "AXW")]
+        self.table_pairs = table_cycles[0] & table_cycles[1]
         self.enc = pm.EncoderPath(cfg)
         self.dec = pm.DecoderPath(cfg)
         self.regs = pm.Registers(cfg, [self.enc, self.dec])
@@ -111,6 +116,9 @@ class Checker:
         result = self.regs.write(cycle, addr, data)
         if self.regs.irq_enable != enable:
             self.enables.append((cycle, self.regs.irq_enable))
+        if addr == pm.TBL_DATA and cycle in self.table_pairs:
+            index = (self.regs.tbl_addr + 1) & 0xFFFF
+            self.regs.tbl_addr = (self.regs.tbl_addr & 0x10000) | index
         if isinstance(result, tuple):
             _, on_okay, on_error = result
             (on_okay if resp == pm.OKAY else on_error)()
@@ -130,10 +138,19 @@ class Checker:
                 self.fail(cycle, what, f"{exact[addr]:08x}/{pm.OKAY}", f"{data:08x}/{resp}")
             return
         if addr == pm.TBL_DATA:
+            index = regs.tbl_addr
             value, expected_resp = regs.tbl_read()
+            if cycle in self.table_pairs:
+                regs.tbl_addr = index
+            slot, word = index >> 16 & 1, index & 0xFFFF
             if expected_resp is None:
                 if data != 0:
                     self.fail(cycle, what + " (reserved index)", "00000000", f"{data:08x}")
+            elif word not in regs.slot_words[slot]:
+                # The table RAM is not cleared, so a word not written since power-up reads any value
+                if resp != pm.OKAY:
+                    self.fail(cycle, what + f" (word {word:03x} of slot {slot}, not written since reset)",
+                              pm.OKAY, resp)
             elif (data, resp) != (value, expected_resp):
                 self.fail(cycle, what, f"{value:08x}/{expected_resp}", f"{data:08x}/{resp}")
             return
@@ -197,7 +214,7 @@ class Checker:
         self.irq_levels.append((cycle, level))
 
     def check_irq(self, last_cycle):
-        """The irq pin in every cycle against IRQ_STATUS AND IRQ_ENABLE of that cycle, or up to IRQ_LAG before."""
+        """The irq pin in every cycle against IRQ_STATUS AND IRQ_ENABLE of IRQ_LAG cycles before."""
         epochs = self.regs.epochs
         points = {0}
         for cycle, _ in self.irq_levels + self.enables:
@@ -220,7 +237,7 @@ class Checker:
             return any(low > 0 for low, _ in windows), any(high > 0 for _, high in windows)
 
         for cycle in sorted(p for p in points if 0 <= p <= last_cycle):
-            states = [expected(cycle - lag) for lag in range(IRQ_LAG + 1)]
+            states = [expected(cycle - IRQ_LAG)]
             level = level_at(self.irq_levels, cycle, 0)
             if level and not any(could for _, could in states):
                 self.fail(cycle, "irq pin with no enabled IRQ_STATUS bit set", 0, 1)
