@@ -1092,25 +1092,26 @@ counts differ, and above 55,000 cells. The recovery and removal slack of
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are standard cells after synthesis, with macros apart. They are
-from ``make pnr BLOCK=<block> PNR_STEP=synth`` on the RTL at 6cf154b,
-except for ``pfc_rmrx``, whose count and routed figures are from its run
-on 19869a3, ``pfc_tbl``, whose count is from its run on bbe56f4 (the RTL of
-9695550), ``pfc_sched`` and ``pfc_bist``, whose counts are from their runs
-on 21329f7, ``pfc_dec_core``, whose count is from its third run on
-e077faa, ``pfc_dproc`` and ``pfc_dec_head``, whose counts and routed
-figures are from their runs on fa27f58 (the RTL of 41bde95 with the head
-moved into ``pfc_dec_head``), and ``pfc_enc``, ``pfc_dout`` and
-``pfc_regs``, whose counts and routed figures are from their runs on
-378a330 (the RTL of e2455ac, which is also the RTL of these units in the
-final build). The routed figures are from
-``make pnr BLOCK=<block>``, read by ``make pnr-report``. Slack is the
+Cells are standard cells after synthesis, with macros apart, from the
+synthesis step of each block's routed run. Every block is routed on the
+release RTL. ``pfc_rmrx``, ``pfc_sched``, ``pfc_rmtx`` and ``pfc_time`` were
+run on 5312e72, whose RTL is that of the release. The other blocks were run
+earlier on RTL of theirs that the release keeps unchanged: ``pfc_dproc`` and
+``pfc_dec_head`` on fa27f58, ``pfc_bist`` on 21329f7, ``pfc_enc``,
+``pfc_dout`` and ``pfc_regs`` on 378a330, and ``pfc_tbl`` on bbe56f4 (the
+RTL of 9695550, whose package differs from the release only in D_RX, which
+``pfc_tbl`` does not read). The flow scripts changed after some of those
+runs (the legalization window of ``syn/pnr/repair.tcl`` and
+``PFC_LEGALIZE_ARGS``), and those blocks were not run again with them. The
+``pfc_dec_core`` row is the third failed run of the whole core on e077faa.
+The routed figures are from ``make pnr BLOCK=<block>``, read by
+``make pnr-report``. Slack is the
 worst over every path of the block at each corner after route, with the
 parasitics extracted by the flow. Area is the design area of the final
 report, macros included. Run time is the sum of the flow steps, on a
-machine shared with a full synthesis and other jobs (load average between
-4 and 30 on 8 cores), and peak memory is that of the largest step
-(detailed routing).
+machine shared with other place-and-route runs, synthesis and simulation
+jobs (load average between 4 and 36 on 8 cores), and peak memory is that
+of the largest step (detailed routing).
 
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
@@ -1119,7 +1120,7 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ``pfc_dproc``     19,443  61      +1,409.1  +228.0   +1,995.1  +103.8   0    7,823    34%    76 min    12.6 GB
 ``pfc_dec_head``  1,945   0       +2,350.5  +25.2    +2,385.7  +40.6    0    470      37%    7 min     2.2 GB
 ``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
-``pfc_rmrx``      22,692  3       +1,070.5  +191.7   +1,789.5  +92.7    0    3,254    33%    128 min   8.0 GB
+``pfc_rmrx``      27,293  3       +1,313.2  +134.4   +1,927.7  +66.6    0    3,911    33%    134 min   10.3 GB
 ``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
 ``pfc_sched``     20,396  2       +1,034.3  +85.3    +1,767.1  +46.2    0    3,398    33%    121 min   8.1 GB
 ``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
@@ -1129,17 +1130,16 @@ Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Are
 ``pfc_regs``      7,634   0       +1,929.0  +38.3    +2,195.6  +40.0    0    1,149    35%    29 min    4.2 GB
 ================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
 
-Slack is in picoseconds and area in square micrometres. The area of
-``pfc_rmtx`` and ``pfc_time`` was not recorded. Every routed block has
+Slack is in picoseconds and area in square micrometres. Every routed block has
 every net routed, and its placed macro count equals the synthesized one.
 In each, the worst setup and hold paths at WC are the recovery and
 removal checks from ``rst_n``, which confirms that the reset is timed
-after placement. ``pfc_time`` needed 208 hold buffers at CTS, with its
-worst hold endpoints on the data pins of its two fakeregfile tiles, which
-exceeded the resizer's default limit. Both runs were resumed once after a stop (``pfc_time``
-from floorplan after the hold-buffer limit was lifted, ``pfc_rmtx`` at
-detailed routing after it was stopped to keep memory free for the full
-synthesis), and the run time counts each step once.
+after placement.
+
+``pfc_rmtx`` and ``pfc_time`` ran through in one pass each on the release
+RTL, beside the two larger runs below. CTS added 20 and 208 hold buffers.
+The worst hold endpoints of ``pfc_time`` are on the data pins of its two
+fakeregfile tiles.
 
 ``pfc_tbl`` ran through in one pass. CTS added 670 hold buffers. Two
 end-of-line keep-out violations on M4, at the read-data pins of a
@@ -1153,13 +1153,13 @@ builds (load average about 11 on 8 cores). CTS added 126, 410 and 255 hold
 buffers. As in the other blocks, the worst WC setup and hold paths are the
 recovery and removal checks from ``rst_n``.
 
-``pfc_sched`` was routed in full on 21329f7, whose RTL of the unit is
-that of the final build, in one pass. CTS added 2,118 hold buffers, and
-the router needed four iterations after its first pass (4,758 violations
-after the first pass, 0 after the last). As in the other blocks, the worst
-WC setup and hold paths are the recovery and removal checks from
-``rst_n``. An earlier run on bbe56f4 was stopped in detailed routing when
-the machine time ran out.
+``pfc_sched`` was routed in full on the release RTL in one pass, beside the
+run of ``pfc_rmrx``. CTS added 1,920 hold buffers, and the router needed
+several iterations after its first pass (4,562 violations after the first
+pass, 0 after the last). As in the other blocks, the worst WC setup and
+hold paths are the recovery and removal checks from ``rst_n``. The run on
+21329f7, before the decoder tag order was added, gave 20,324 cells and
++1,381.9 ps WC setup.
 
 ``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
 45,908 cells) failed twice before routing. In the first run detailed
@@ -1223,14 +1223,15 @@ resumed from CTS, and the run time counts each step once. CTS added 2,434
 hold buffers, and the router needed four iterations after its first pass
 (7,469 violations after the first pass, 0 after the last).
 
-``pfc_rmrx`` was routed in full on 19869a3 in one pass, on a machine
-that also ran a full synthesis and six simulation jobs. The router needed
-four iterations after its first pass (8,065 violations after the first
-pass, 0 after the last). The later RTL of the unit (the stale-frame skip
-and the NO_DESC walk changes) is about 6,000 cells larger after synthesis
-and was not placed. Every block is within the
-55,000-cell limit. Together the blocks are 159,019 cells at 6cf154b,
-against 161,246 for the whole layout build, whose hierarchy is kept
+``pfc_rmrx`` was routed in full on the release RTL in one pass, beside
+the run of ``pfc_sched`` and the gate-level scenario. CTS added 2,296 hold
+buffers, and the router needed several iterations after its first pass (9,034
+violations after the first pass, 0 after the last). The run on 19869a3,
+before the stale-frame skip and the release changes of the LLR input,
+gave 22,692 cells and +1,070.5 ps WC setup. Every block is within the
+55,000-cell limit. Together the blocks are 141,170 cells, with
+``pfc_dproc`` counted twice for the two processors, against 141,786 for
+the whole layout build of the release RTL, whose hierarchy is kept
 differently.
 
 Gate level
@@ -1329,10 +1330,14 @@ Known issues
 Not run
 -------
 
-- Placement and routing of the final ``pfc_rmrx`` (the routed run is of
-  19869a3), and a run of the whole ``pfc_dec_core`` with the legalization
-  window at CTS and global route (see Layout results).
+- A run of the whole ``pfc_dec_core`` with the legalization window at CTS
+  and global route (see Layout results).
 - A separate layout of processor 1, which differs from the routed
   ``pfc_dproc`` only in its ``INDEX``.
-- ``syn/paths.sh`` on the netlist of e9ab2ef.
-- ``syn/paths.sh`` on the layout netlist of the final RTL.
+- Runs of ``pfc_dproc``, ``pfc_dec_head``, ``pfc_bist``, ``pfc_tbl``,
+  ``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` with the flow scripts of the
+  release. Their RTL is that of the release, and the later script changes
+  widen the legalization window only.
+- ``syn/paths.sh`` on the default-build netlist of the release RTL (the
+  worst path into each unit is from the run at 0cff33a).
+- ``syn/paths.sh`` on the layout netlist of the release RTL.

@@ -249,15 +249,23 @@ These are open today. Each stays listed until it is fixed.
   edges and drops it before the next, so that bench never loads a seed
   into a running generator. The top-level loopback scenarios do, through
   BIST_CTRL writes.
-- An overrun can cut a frame's tail without any mark at decoded out, so
-  the latency checker of the testbench takes the steps that a frame
-  received from its record. A frame start that follows a terminated, short,
-  overflowed or lost frame is checked only when the host reads the records
-  in between (DEC_CMPL_W0 and DEC_CMPL_W1) before it pops them, and not when
-  a frame with steps but no decoded beat lies in between. The run reports
-  how many frame starts were left unchecked. A beat with a saturated wait
-  is checked against its lower bound only, and a closing beat for its
-  fields.
+- An overrun can cut a frame's tail without any mark at decoded out. The
+  latency checker of the testbench therefore places a frame start that
+  follows a terminated, short, overflowed or lost frame behind the frame
+  before at its full length and tail, taken from the table words that the
+  host writes, whenever that bound decides the slot. Otherwise it takes the
+  steps that the frame before received from its record, and the frame start
+  is checked only when the host reads the records in between (DEC_CMPL_W0
+  and DEC_CMPL_W1) before it pops them. A frame in between with steps but
+  no decoded beat is placed from its own frame start and record. The
+  binding of a frame start that a push only just meets stays open until a
+  decoded beat with no wait gives the slot of the take before it. The run
+  reports how many frame starts were left unchecked or unsure, and in the
+  top-level tests of the two small builds none were. A beat with a
+  saturated wait is checked against its lower bound only, and a closing
+  beat for its fields. The checker also takes a step after `IDLE_MIN` idle
+  cycles as anchored at its own LLRs, which the specification does not
+  state as a rule. The trace checker checks every decoded beat exactly.
 - `make mutants` does not run the equivalence proofs, because together
   they take about 33 minutes of CPU, most of it in M08 and M24 at the
   default configuration and in M131 at 1 lane and 2 processors. In CI a
@@ -285,10 +293,25 @@ These are open today. Each stays listed until it is fixed.
   LLR-input rows followed their moved lines. Its waiver no longer fitted,
   so it is now proved equivalent on the line it holds, and the soft-reset
   assignment is M138.
-- The trace checker still accepts a completion window, not one cycle, for
-  the record of a frame with no complete step, and it accepts either a tag
-  or zero in an aborted record. Both lie outside the rules that the release
-  changes pinned.
+- The trace checker is exact to the cycle on every register read,
+  record, pop, slot lock and the irq pin, with these exceptions, where the
+  specification gives no cycle. TERM_FAIL, ENC_SHORT and ENC_LONG may count
+  anywhere from the information beat that reveals them to the frame's last
+  coded beat. A code step may still pass the encoder probe up to four
+  cycles after an encoder soft reset. The encoder's queued-descriptor count
+  is checked only when no frame is pending, and a push near a full encoder
+  queue may be accepted or refused, because the cycle in which a frame's
+  first encoder step is issued is not specified. NO_DESC and OVERRUN at a
+  decoder soft reset keep the count window W of the specification.
+- The scenarios read counters and IRQ_STATUS mostly at the end of a run,
+  so the cycle in which an event counts is checked mainly through the irq
+  pin. Moving every counter event by one cycle failed only one of the first
+  40 seeds of the earlier regression generator. The current generator also
+  pops, clears counters and clears IRQ_STATUS within two cycles of encoder
+  completions.
+- The table RAM is not cleared by `rst_n`, so a table word that has not
+  been written since power-up reads an undefined value, as the
+  specification states.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
