@@ -82,6 +82,7 @@ class Checker:
         self.coded_low = set()  # coded TREADY low, with or without a beat waiting
         self.dstall = set()
         self.resets = []
+        self.reset_levels = []  # (cycle, rst_n) at each change
         self.coded_beats = 0
         self.dec_beats = 0
         self.latency_checked = 0
@@ -217,7 +218,7 @@ class Checker:
         """The irq pin in every cycle against IRQ_STATUS AND IRQ_ENABLE of IRQ_LAG cycles before."""
         epochs = self.regs.epochs
         points = {0}
-        for cycle, _ in self.irq_levels + self.enables:
+        for cycle, _ in self.irq_levels + self.enables + self.reset_levels:
             points |= {cycle, cycle + IRQ_LAG}
         for start, _, irq in epochs:
             points |= {start, start + IRQ_LAG}
@@ -237,8 +238,13 @@ class Checker:
             return any(low > 0 for low, _ in windows), any(high > 0 for _, high in windows)
 
         for cycle in sorted(p for p in points if 0 <= p <= last_cycle):
-            states = [expected(cycle - IRQ_LAG)]
             level = level_at(self.irq_levels, cycle, 0)
+            # The pin's flop is reset asynchronously, so it is low in every cycle with rst_n low
+            if not level_at(self.reset_levels, cycle, 1):
+                if level:
+                    self.fail(cycle, "irq pin while rst_n is low", 0, 1)
+                continue
+            states = [expected(cycle - IRQ_LAG)]
             if level and not any(could for _, could in states):
                 self.fail(cycle, "irq pin with no enabled IRQ_STATUS bit set", 0, 1)
             if not level and all(must for must, _ in states):
@@ -396,6 +402,7 @@ class Checker:
     # resets
     def on_rst(self, cycle, level):
         self.resets.append(cycle)
+        self.reset_levels.append((cycle, level))
         if level == 0:
             self.enc.hard_reset(cycle)
             self.dec.hard_reset(cycle)
