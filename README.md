@@ -146,7 +146,7 @@ Layout, has the setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 22 min 11 s for one whole `bash .ci/run` on a clean clone of 0a2e485 with an empty HOME and 8 cores, beside a low-priority full synthesis, the gate-level runs and the sweep; later commits add the mutant rows from M127 on and otherwise change only documents and scripts outside CI | `bash .ci/run` |
-| Random regression | all pass | 200 of 200 seeds pass on the final RTL (11 min 13 s with `JOBS=2` beside the CI run), and seeds 1 to 700 passed once on cac4ab8, the RTL before the last one-line fix of the LLR input (12 min 36 s with `JOBS=6`). The generator draws again a descriptor pushed close to a frame start, an encoder soft reset around the last coded beat of a frame and a refused out-of-order decoder push | `make regress SEEDS=200 JOBS=2 BUILD_PARALLEL=1`, `make regress SEEDS=700 JOBS=6 BUILD_PARALLEL=2` |
+| Random regression | all pass | seeds 1 to 600 pass on the final RTL with the final model and checker (seeds 1 to 160 in 5 min 12 s with `JOBS=3`, builds included, and 161 to 600 in 5 min 3 s with `JOBS=7` on those builds). The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets. Seeds 201 to 700 of the earlier generator passed on the same RTL with the earlier checker | `make regress SEEDS=600 JOBS=7 BUILD_PARALLEL=1` (run as two ranges through `dv/scripts/run_top.py --regress`) |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL, in 9 min 32 s with `JOBS=2 BUILD_PARALLEL=1` beside the CI run | `make sweep JOBS=2 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
