@@ -24,6 +24,9 @@ Parity-Check Convolutional Codes" (Brandon et al.), sections III and IV.
  AXI4-Lite <-> pfc_regs (registers, counters, table window, latency readout)
 ```
 
+This is release 1.0 of the block. The VERSION register reads 0x00010000
+(major 1, minor 0), as `PFC_VERSION_VALUE` in `sw/pfc_regs.h` gives it.
+
 The documents in `doc/` are the interface specification (interface,
 registers, code tables, decoding rules, test path and latency), Unit
 boundaries, Decoder core, Noise generator, Synthesis and timing (the
