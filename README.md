@@ -145,10 +145,10 @@ Layout, has the setup and every run.
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. The 13 rows from M127 on took 13 to 20 minutes of job time at `JOBS=2` on a loaded machine (568 to 617 s of it for M138, which runs every seed), so they add about 2 minutes to the mutant group at `JOBS=8` | `make mutants` on the final RTL for the rows up to M125, `COVERAGE=0 python3 dv/mutants/run.py --jobs 2 --ids M127 M128 M129 M130 M131 M132 M133 M134 M135 M136 M137 M138 M139` for the rows from M127 on, and `make mutant-proofs`, in which every proof passed |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 (100%) and branches 966 of 976 (99.0%) on the final RTL, over the unit testbenches and the four CI builds, with 71 points excluded for a reason each; the ten missed branches are in `pfc_rmrx_step` | `make test coverage-report` |
-| Cover points of the test plan | all hit | 53 of 53 on the final RTL, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 22 min 11 s for one whole `bash .ci/run` on a clean clone of 0a2e485 with an empty HOME and 8 cores, beside a low-priority full synthesis, the gate-level runs and the sweep; later commits add the mutant rows from M127 on and otherwise change only documents and scripts outside CI | `bash .ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows on the final RTL: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. Every proof passed in `make mutant-proofs` except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min) | `make mutants` (in the CI run), `make mutant-proofs` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 and branches 972 of 972 (100%) on the final RTL, over 201 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 105 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| CI run time | about half an hour | 26 min 18 s for one whole `bash .ci/run` on a clean clone of 44eb798 with an empty HOME and 8 cores, with no other job on the machine; later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | seeds 1 to 600 pass on the final RTL with the final model and checker (seeds 1 to 160 in 5 min 12 s with `JOBS=3`, builds included, and 161 to 600 in 5 min 3 s with `JOBS=7` on those builds). The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets. Seeds 201 to 700 of the earlier generator passed on the same RTL with the earlier checker | `make regress SEEDS=600 JOBS=7 BUILD_PARALLEL=1` (run as two ranges through `dv/scripts/run_top.py --regress`) |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL, in 9 min 32 s with `JOBS=2 BUILD_PARALLEL=1` beside the CI run | `make sweep JOBS=2 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
