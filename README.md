@@ -151,7 +151,7 @@ Layout, has the setup and every run.
 | CI run time | about half an hour | 26 min 18 s for one whole `bash .ci/run` on a clean clone of 44eb798 with an empty HOME and 8 cores, with no other job on the machine; later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | seeds 1 to 600 pass on the final RTL with the final model and checker (seeds 1 to 160 in 5 min 12 s with `JOBS=3`, builds included, and 161 to 600 in 5 min 3 s with `JOBS=7` on those builds). The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets. Seeds 201 to 700 of the earlier generator passed on the same RTL with the earlier checker | `make regress SEEDS=600 JOBS=7 BUILD_PARALLEL=1` (run as two ranges through `dv/scripts/run_top.py --regress`) |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL with the final model and checker, in 2 min 48 s with `JOBS=5 BUILD_PARALLEL=2` on a clean clone | `make sweep JOBS=5 BUILD_PARALLEL=2` |
-| Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,596 ps after synthesis at the default configuration (629a6f4); +1,773 ps at the layout configuration without the read holds | `syn/synth.sh pfc_syn_dproc` |
+| Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,652.8 ps after synthesis at the default configuration on the final RTL (121,156 cells and 216 macros, 5 min 47 s); +1,773 ps at the layout configuration without the read holds at 629a6f4 | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,029 cells and 10 macros on the final RTL; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.8 ps and 29,821 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
