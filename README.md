@@ -208,7 +208,7 @@ These are open today. Each stays listed until it is fixed.
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
 - Below 8 cores the CI targets run one after another and take longer than
-  the 19 to 22 minutes measured on 8 cores.
+  the 19 to 27 minutes measured on 8 cores.
 - `make pnr` runs the eleven blocks of the layout build one at a time.
   Four of them were routed on the release RTL and the other seven earlier,
   on RTL of theirs that the release keeps, but before the last change of
@@ -314,6 +314,15 @@ These are open today. Each stays listed until it is fixed.
 - The table RAM is not cleared by `rst_n`, so a table word that has not
   been written since power-up reads an undefined value, as the
   specification states.
+- In `pfc_rmrx_step` the implicit `else` of the drop decision for a frame
+  start that matches no descriptor can never be taken, because the
+  condition is always true there. The coverage exclusion gives the reason,
+  and the RTL was left as it was routed.
+- `tb_pfc_gng` finds its vector file by looking upward from its run folder,
+  so with `BUILD` outside the repository that bench fails.
+- The worst path into each unit of the full build (Synthesis and timing) is
+  from the run at 0cff33a, and `syn/paths.sh` was not run on the netlists
+  of the release RTL.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
