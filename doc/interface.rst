@@ -780,34 +780,35 @@ The encoder latency is measured per coded beat: a beat whose last half
 comes from an information step leaves LAT_ENC cycles after that step's
 handshake when coded TREADY has been high since the cycle before that
 handshake. The cycle before counts because info TREADY is registered and
-cannot yet refuse a beat in the cycle after a stall. A partial
-beat is flushed one cycle later than a full one, because the packer must
-first see that no next step is ready, so it leaves LAT_ENC + 1 cycles after
-the handshake of the step whose half it holds. An encoder record completes in the cycle after the beat
-holding its frame's last bit is taken (one cycle later for the second of two
-frames ending in one beat). An encoder soft reset keeps a record that
-completes in the cycle in which ENC_SRST first reads 1 or earlier, and
-aborts every other reserved record, even if its last beat was taken. When a
-beat taken at edge b ends two frames and ENC_SRST first reads 1 in cycle
-b + 1, the first frame completes and the second is aborted. A
-decoder record completes in the cycle after the output FIFO write stage
-takes its frame's last step, whether the step is written or dropped. The
-end of a frame that none of its own steps carries comes as a close notice,
-either in a slot of its own or carried by the next frame's first step. A
-notice in a slot of its own, which is also how a frame with no complete
-step ends, completes the record in the cycle in which a step of that slot
-would complete it. A notice carried by a step of slot e completes it in the
-cycle in which a step of slot e - 1 would. The record never waits for a
-closing beat, which the write stage writes no later than the step or
-notice that ends the frame. Every aborted record of a
-path completes in the cycle in which the path's soft-reset bit first reads
-1. A record that completes in cycle c is complete in every view from cycle
-c + 1. If every earlier record of its path has been popped, its ready bit
-and record words show it and a pop takes it from that cycle on, and a
-table slot that it names is no longer held by it. A decoder soft reset aborts every record whose last step
-has not been written when DEC_SRST first reads 1, because no FIFO write
-takes place while DEC_SRST is 1. A record whose last step was written in
-the cycle before completes as usual, in the first cycle of the reset.
+cannot yet refuse a beat in the cycle after a stall. A partial beat is
+flushed one cycle later than a full one, because the packer must first see
+that no next step is ready, so it leaves LAT_ENC + 1 cycles after the
+handshake of the step whose half it holds. An encoder record completes in
+the cycle after the beat holding its frame's last bit is taken (one cycle
+later for the second of two frames ending in one beat). An encoder soft
+reset keeps a record that completes in the cycle in which ENC_SRST first
+reads 1 or earlier, and aborts every other reserved record, even if its
+last beat was taken. When a beat taken at edge b ends two frames and
+ENC_SRST first reads 1 in cycle b + 1, the first frame completes and the
+second is aborted. A decoder record completes in the cycle after the output
+FIFO write stage takes its frame's last step, whether the step is written
+or dropped. The end of a frame that none of its own steps carries comes as
+a close notice, either in a slot of its own or carried by the next frame's
+first step. A notice in a slot of its own, which is also how a frame with
+no complete step ends, completes the record in the cycle in which a step of
+that slot would complete it. A notice carried by a step of slot e completes
+it in the cycle in which a step of slot e - 1 would. The record never waits
+for a closing beat, which the write stage writes no later than the step or
+notice that ends the frame. Every aborted record of a path completes in the
+cycle in which the path's soft-reset bit first reads 1. A record that
+completes in cycle c is complete in every view from cycle c + 1. If every
+earlier record of its path has been popped, its ready bit and record words
+show it and a pop takes it from that cycle on, and a table slot that it
+names is no longer held by it. A decoder soft reset aborts every record
+whose last step has not been written when DEC_SRST first reads 1, because
+no FIFO write takes place while DEC_SRST is 1. A record whose last step was
+written in the cycle before completes as usual, in the first cycle of the
+reset.
 
 Errors
 ------
