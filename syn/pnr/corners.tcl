@@ -3,25 +3,22 @@
 # syn/pnr/report.py reads this file.
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
-foreach corner {WC BC} {
-  foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner] 0]
-    if {$path eq ""} {
-      puts $report "$corner $check no path"
-    } else {
-      puts $report "$corner $check slack [format %.1f [get_property $path slack]]"
-    }
+# The paths of every group are sorted together, so that the first is the
+# worst of the block. The data paths (group clk) and the recovery and
+# removal checks of rst_n (group asynchronous) are also given apart.
+proc worst_slack {args} {
+  set path [lindex [find_timing_paths {*}$args -sort_by_slack -group_path_count 1] 0]
+  if {$path eq ""} {
+    return "no path"
   }
+  return "slack [format %.1f [get_property $path slack]]"
 }
 
-# Recovery and removal on rst_n
-set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  foreach {check delay} {recovery max removal min} {
-    set path [lindex [find_timing_paths -from $reset_port -path_delay $delay -corner WC] 0]
-    if {$path ne ""} {
-      puts $report "rst_n $check slack [format %.1f [get_property $path slack]]"
-    }
+foreach corner {WC BC} {
+  foreach {check delay reset_check} {setup max recovery hold min removal} {
+    puts $report "$corner $check [worst_slack -path_delay $delay -corner $corner]"
+    puts $report "$corner $check data [worst_slack -path_delay $delay -corner $corner -path_group clk]"
+    puts $report "$corner $reset_check [worst_slack -path_delay $delay -corner $corner -path_group asynchronous]"
   }
 }
 

@@ -221,7 +221,7 @@ set_propagated_clock [all_clocks]
 report_parasitic_annotation
 foreach {{link through}} {{link0 u_proc0/in_link* link1 u_proc1/in_link*}} {{
   foreach corner {{WC BC}} {{
-    set path [lindex [find_timing_paths -through [get_pins $through] -path_delay {delay} -corner $corner] 0]
+    set path [lindex [find_timing_paths -through [get_pins $through] -path_delay {delay} -corner $corner -sort_by_slack -group_path_count 1] 0]
     if {{$path eq ""}} {{
       puts "LINK $link $corner {check} no path"
     }} else {{

@@ -12,9 +12,10 @@ CELL_LIMIT = 55000
 ELAPSED = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 AREA = re.compile(r"^Design area ([\d.]+) \S+ ([\d.]+)% utilization")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
-SLACK = re.compile(r"^(WC|BC) (setup|hold) slack (-?[\d.]+)$")
+SLACK = re.compile(r"^(WC|BC) (setup|hold|setup data|hold data|recovery|removal) (?:slack (-?[\d.]+)|no path)$")
 COUNT = re.compile(r"^(macros|standard cells|unrouted nets) (\d+)$")
-RESET = re.compile(r"^rst_n (recovery|removal) slack (-?[\d.]+)$")
+CHECKS = [f"{corner} {check}" for corner in ("WC", "BC")
+          for check in ("setup", "hold", "setup data", "hold data", "recovery", "removal")]
 
 
 class Missing(Exception):
@@ -45,12 +46,14 @@ def routed(logs, reports):
     result = {}
     for line in read(reports / "6_corners.rpt"):
         if match := SLACK.match(line):
+            if match[3] is None:
+                raise Missing(f"no path for {match[1]} {match[2]} in {reports / '6_corners.rpt'}")
             result[f"{match[1]} {match[2]}"] = float(match[3])
         elif match := COUNT.match(line):
             result[match[1]] = int(match[2])
-        elif match := RESET.match(line):
-            result[f"rst_n {match[1]}"] = float(match[2])
-    for key in ("WC setup", "WC hold", "BC setup", "BC hold", "macros", "standard cells", "unrouted nets"):
+        else:
+            raise Missing(f"unparsed line '{line}' in {reports / '6_corners.rpt'}")
+    for key in CHECKS + ["macros", "standard cells", "unrouted nets"]:
         if key not in result:
             raise Missing(f"no '{key}' in {reports / '6_corners.rpt'}")
 
@@ -96,7 +99,7 @@ def main():
                 row += (f" {r['WC setup']:>9.1f} {r['WC hold']:>8.1f} {r['BC setup']:>9.1f} {r['BC hold']:>8.1f}"
                         f" {r['area']:>9.0f} {r['utilization']:>4.0f}% {r['drc']:>4} {r['unrouted nets']:>8}"
                         f" {r['hours']:>5.2f} {r['peak GB']:>7.1f}")
-                for key in ("WC setup", "WC hold", "BC setup", "BC hold"):
+                for key in CHECKS:
                     if r[key] < 0:
                         failed.append(f"{block}: {key} slack {r[key]} ps")
                 if r["drc"]:
@@ -105,9 +108,10 @@ def main():
                     failed.append(f"{block}: {r['unrouted nets']} unrouted nets")
                 if r["macros"] != macros:
                     failed.append(f"{block}: {r['macros']} macros placed, {macros} synthesized")
-                for key in ("rst_n recovery", "rst_n removal"):
-                    if key in r:
-                        row += f"\n{'':<14} {key} slack at WC {r[key]:.1f} ps"
+                row += (f"\n{'':<14} data paths: WC setup {r['WC setup data']:.1f}, WC hold {r['WC hold data']:.1f},"
+                        f" BC setup {r['BC setup data']:.1f}, BC hold {r['BC hold data']:.1f} ps")
+                row += (f"\n{'':<14} rst_n: WC recovery {r['WC recovery']:.1f}, WC removal {r['WC removal']:.1f},"
+                        f" BC recovery {r['BC recovery']:.1f}, BC removal {r['BC removal']:.1f} ps")
             print(row)
         except Missing as error:
             failed.append(f"{block}: {error}")
