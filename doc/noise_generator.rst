@@ -50,14 +50,17 @@ The three words of stream i are loaded from the one seed as
 
 .. code-block:: text
 
-   s1 = (seed ^ mask[i][0]) | 0x80000000
+   s1 = (rotl(seed, 1) ^ mask[i][0]) | 0x80000000
    s2 = (seed ^ mask[i][1]) | 0x40000000
    s3 = (seed ^ mask[i][2]) | 0x20000000
 
-where the masks are random 32-bit constants of the generated package (64
-streams). The forced bit keeps every component above its forbidden range
-(below 2, 8 and 16), and it is a different bit in each component, so no two
-seeds give the same streams. Each stream starts at an unrelated point of
+where rotl(seed, 1) rotates the 32-bit seed left by one bit and the masks are
+random 32-bit constants of the generated package (64 streams). The forced bit
+keeps every component above its forbidden range (below 2, 8 and 16). A step
+keeps bits 31:1 of s1, 31:3 of s2 and 31:4 of s3, and the rotation carries
+seed bit 0 into a kept bit of s1. Seed bits 29:0 then reach kept bits of s1,
+bit 31 of s2 and bit 30 of s3, so no two seeds give the same streams. Each
+stream starts at an unrelated point of
 the period, and the SciPy test checks that no correlation between two
 streams reaches 0.05. The
 states have no reset. Instead the first clock edge after a reset loads seed

@@ -11,12 +11,14 @@ module pfc_gng_urng #(
   typedef logic [2:0][31:0] state_t;
 
   // Each component gets one forced high bit, so no seed gives a state below
-  // the minimum of its component (2, 8 and 16).
+  // the minimum of its component (2, 8 and 16). A step drops the low bits of
+  // every component (1, 3 and 4 bits), so the first word takes the seed
+  // rotated left by one to keep seed bit 0.
   function automatic state_t seeded(input logic [31:0] value);
     state_t mask;
     state_t result;
     mask = pfc_gng_table::seed_mask(STREAM);
-    result[0] = (value ^ mask[0]) | 32'h8000_0000;
+    result[0] = ({value[30:0], value[31]} ^ mask[0]) | 32'h8000_0000;
     result[1] = (value ^ mask[1]) | 32'h4000_0000;
     result[2] = (value ^ mask[2]) | 32'h2000_0000;
     return result;
