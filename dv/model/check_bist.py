@@ -293,8 +293,8 @@ def main():
     parser.add_argument("--cfg", help="lanes,num_proc,m_max,t_max")
     args = parser.parse_args()
     cfg = pm.Config.parse(args.cfg) if args.cfg else ct.scenario_config(args.scenario)
-    checker = BistChecker(args.scenario, args.trace, cfg)
     try:
+        checker = BistChecker(args.scenario, args.trace, cfg)
         checker.run()
     except ct.Mismatch as error:
         print(f"FAIL {error}")

@@ -14,6 +14,7 @@ ORDER = {"RST": 0, "AXR": 1, "AXW": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
 IRQ_LAG = 1  # the irq pin is registered, so it follows IRQ_STATUS AND IRQ_ENABLE this many cycles late
+PUSH_MARGIN = 9  # an information beat this close to the edge of its encoder push is not held to line rate
 
 
 class Mismatch(Exception):
@@ -41,16 +42,54 @@ def read_stream(path):
     return beats
 
 
+class ChannelOrder:
+    """Execution edges of one AXI4-Lite channel, from its handshakes in trace order.
+
+    An access executes at the first edge after its request has been taken at which fewer than two earlier
+    responses wait, a response taken at that edge still counting, and at most one access executes at an edge.
+    Its response is first asserted at that edge, or at the edge at which the waiting response before it is
+    taken.
+    """
+
+    def __init__(self, name):
+        self.name = name
+        self.executed = []  # execution edge of every access so far
+        self.taken = []     # handshake edge of its response
+
+    def execute(self, taken_at, request, first_asserted):
+        edge = max(request + 1, self.executed[-1] + 1 if self.executed else 0)
+        while sum(1 for executed, taken in zip(self.executed[-2:], self.taken[-2:])
+                  if executed < edge <= taken) >= 2:
+            edge += 1
+        expected = max(edge, self.taken[-1]) if self.taken else edge
+        if first_asserted != expected:
+            raise Mismatch(f"{self.name} response taken at edge {taken_at}: first asserted at edge {first_asserted}, "
+                           f"expected {expected} for an access taken at edge {request} that executes at edge {edge}")
+        self.executed.append(edge)
+        self.taken.append(taken_at)
+        return edge
+
+
 def read_trace(path):
+    """Trace events in the order the model takes them. A register access is dated by the cycle after the edge at
+    which it executes, the first cycle that sees it."""
     events = []
+    writes, reads = ChannelOrder("B"), ChannelOrder("R")
     for number, line in enumerate(open(path)):
         parts = line.split()
         if len(parts) < 2:
             continue
         cycle, kind = int(parts[0]), parts[1]
         fields = [int(x, 16) for x in parts[2:]]
+        if kind in ("AXW", "AXR"):
+            if len(fields) != (6 if kind == "AXW" else 5):
+                raise Mismatch(f"trace line {number + 1}: {kind} without the edges of its handshakes: {line.strip()}")
+            request = max(fields[3], fields[4]) if kind == "AXW" else fields[3]
+            channel = writes if kind == "AXW" else reads
+            cycle = channel.execute(cycle, request, fields[-1]) + 1
+            fields = fields[:3]
         if kind == "AXW" and fields[0] == pm.CTRL and fields[1] & 3:
-            # A soft reset that is set sorts after the other transfers of its B cycle, a release before the streams.
+            # A soft reset that is set sorts after the other transfers of its cycle, a release before the streams.
             # The bit is already 1 in that cycle, so the LLR beats of the cycle are ignored (see on_llr).
             kind = "AXWC"
         events.append((cycle, ORDER.get(kind, len(ORDER)), number, kind, fields))
@@ -170,7 +209,7 @@ class Checker:
             self.defer(cycle, what + f" (counter {index})", lambda log=log: self.window_check(log, cycle, data))
             return
 
-        # A read returns what the register holds in the cycle before its RVALID cycle.
+        # A read returns what the register holds in the cycle that ends at the edge at which it executes.
         if addr == pm.IRQ_STATUS:
             def irq_check(irq=regs.irq):
                 for bit in range(pm.IRQ_W):
@@ -385,7 +424,7 @@ class Checker:
             ready = max(offer, before["cycle"] + 1 + entry["nondata"])
             if entry["irregular"] or entry["push"] is None:
                 continue
-            if entry["push"] >= ready - 8:
+            if entry["push"] >= ready - PUSH_MARGIN:
                 late += 1
                 continue
             if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.coded_low):
@@ -607,6 +646,33 @@ class Checker:
                     self.chains_by_rate[rate] += 1
             chain = []
 
+    def check_planned_pushes(self):
+        """A scenario may list decoder pushes by tag with the edge at which each must execute and the cycle of the
+        beat with its frame start, so that a change of host or stream timing cannot leave the case untested."""
+        path = os.path.join(self.folder, "pushes.txt")
+        if not os.path.exists(path):
+            return
+        executed = {fields[1] >> 16: cycle - 1 for cycle, _, _, kind, fields in self.trace
+                    if kind == "AXW" and fields[0] == pm.DEC_DESC_PUSH}
+        starts = {}
+        for cycle, _, _, kind, fields in self.trace:
+            if kind == "LLR":
+                user = unpack_user(fields[1])
+                for half in range(1 if user["partial"] else 2):
+                    if user["sof"][half]:
+                        starts.setdefault(user["tag"][half], cycle)
+        for line in open(path):
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            if len(words) != 3:
+                self.fail(0, f"{path}: line", "tag, edge and first beat", line.strip())
+            tag, edge, beat = int(words[0], 16), int(words[1]), int(words[2])
+            if executed.get(tag) != edge:
+                self.fail(edge, f"planned edge of the push of tag {tag:04x}", edge, executed.get(tag))
+            if starts.get(tag) != beat:
+                self.fail(beat, f"planned first beat of the frame of tag {tag:04x}", beat, starts.get(tag))
+
     def log_events(self):
         for path in (self.enc, self.dec):
             for event in path.events:
@@ -636,6 +702,7 @@ class Checker:
             "EV": lambda c, f: None,
         }
         handlers = self.handler_table(handlers)
+        self.check_planned_pushes()
         for cycle, _, _, kind, fields in self.trace:
             if kind == "CSTALL":
                 self.cstall.add(cycle)
@@ -650,9 +717,9 @@ class Checker:
                 self.fail(cycle, "unknown trace line", "known kind", kind)
 
             # What the trace so far decides: encoder completions that no reset can overtake, and frame-start
-            # comparisons whose slots see only pushes already traced
+            # comparisons whose slots see only pushes already traced. A push dated by cycle c executed at c - 1.
             self.enc.release(cycle - 1)
-            self.dec.advance(cycle - 1)
+            self.dec.advance(cycle - 2)
             self.log_events()
             try:
                 handler(cycle, fields)
@@ -702,8 +769,8 @@ def main():
     parser.add_argument("--cfg", help="lanes,num_proc,m_max,t_max")
     args = parser.parse_args()
     cfg = pm.Config.parse(args.cfg) if args.cfg else scenario_config(args.scenario)
-    checker = Checker(args.scenario, args.trace, cfg)
     try:
+        checker = Checker(args.scenario, args.trace, cfg)
         checker.run()
     except Mismatch as error:
         print(f"FAIL {error}")

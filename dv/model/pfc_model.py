@@ -482,7 +482,7 @@ class Descriptor:
     tag: int
     code: Code
     fresh: bool
-    push_cycle: int
+    push_cycle: int  # edge at which the push executes
     active: int = 0
     offset: int = 0
     index: int = 0
@@ -583,8 +583,9 @@ class EncoderPath:
         return next((r for r in self.records if not r.popped), None)
 
     def open_chain(self, cycle):
-        """(slot, close cycle) of the chain last opened by `cycle`, close None while it is still open."""
-        accepted = [r for r in self.records if r.desc.push_cycle <= cycle]
+        """(slot, close cycle) of the chain last opened by `cycle`, close None while it is still open. A push
+        counts when it executed at an edge before `cycle`."""
+        accepted = [r for r in self.records if r.desc.push_cycle < cycle]
         start = max((i for i, r in enumerate(accepted) if r.desc.fresh), default=None)
         if start is None:
             return None
@@ -593,7 +594,7 @@ class EncoderPath:
                 return (record.desc.slot, record.done_cycle)
         # A soft reset ends the chain even when every frame of it completed before the reset, because the
         # next frame on the path starts fresh.
-        cut = next((c for c in self.soft_cuts if c >= accepted[start].desc.push_cycle), None)
+        cut = next((c for c in self.soft_cuts if c > accepted[start].desc.push_cycle), None)
         return (accepted[start].desc.slot, cut)
 
     def maybe_full(self, cycle, depth):
@@ -865,7 +866,7 @@ class Registers:
         shown = cycle - 1
         for path in self.paths:
             if any(self.holds_slot(record, shown) for record in path.records
-                   if record.desc.slot == slot and record.desc.push_cycle <= shown):
+                   if record.desc.slot == slot and record.desc.push_cycle < shown):
                 return True
             chain = path.open_chain(shown)
             if chain is not None and chain[0] == slot and chain[1] is None:
@@ -873,7 +874,8 @@ class Registers:
         return False
 
     def write(self, cycle, addr, data):
-        """Apply a write; returns the expected response or None when either is possible."""
+        """Apply a write that executes at edge cycle - 1, so that `cycle` is the first cycle that sees it; returns
+        the expected response or None when either is possible."""
         cfg = self.cfg
         if addr == CTRL:
             old = self.ctrl
@@ -964,7 +966,7 @@ class Registers:
             if not fresh and self.last_desc[path_index] is not None:
                 active, offset = self.last_desc[path_index].active, self.last_desc[path_index].offset
             desc = Descriptor(path_index, length, fields["slot"], fields["rate"], fields["term"], fields["tag"],
-                              self.slot_code[fields["slot"]], fresh, cycle, active, offset)
+                              self.slot_code[fields["slot"]], fresh, cycle - 1, active, offset)
             path.push(desc)
             self.last_desc[path_index] = desc
             self.last_term[path_index] = fields["term"]
@@ -992,8 +994,8 @@ class Registers:
         return OKAY
 
     def pop(self, cycle, path_index):
-        # A pop finds the queue as it is in the cycle before its B cycle, and a record that completes in cycle c
-        # is there from c + 1.
+        # A pop finds the queue as it is in the cycle that ends at the edge at which it executes, and a record
+        # that completes in cycle c is there from c + 1.
         head = self.paths[path_index].head_record()
         if head is None or head.done_cycle is None or head.done_cycle > cycle - 2:
             return SLVERR
@@ -1146,7 +1148,7 @@ class DecoderPath:
         self.nodesc = []   # (cycle, holders ahead) of every beat dropped for want of a descriptor
         self.overruns = []  # cycle of every beat dropped for a full buffer
         self.planned_cuts = []  # cycles of every reset in the trace
-        self.known = -1    # last cycle whose descriptor pushes have all been seen
+        self.known = -1    # last edge whose descriptor pushes have all been seen
         self._clear()
         self.rst_low = False
 
@@ -1301,7 +1303,7 @@ class DecoderPath:
 
     # binding
     def advance(self, known):
-        """Decide the beats taken so far as far as the descriptor pushes up to cycle `known` allow."""
+        """Decide the beats taken so far as far as the descriptor pushes up to edge `known` allow."""
         self.known = max(self.known, known)
         while self.inbox and self._decide(self.inbox[0]):
             self.inbox.pop(0)

@@ -69,7 +69,7 @@ module pfc_tb_latency #(
 
   typedef struct {
     int unsigned seq;  // order of acceptance
-    longint pushed;  // cycle of the edge at which the push took effect
+    longint pushed;  // edge at which the push executed
     logic [TAG_W-1:0] tag;
     logic [LEN_W-1:0] length;
     logic [1:0] rate;
@@ -133,7 +133,9 @@ module pfc_tb_latency #(
 
   // HOST WRITES AND READS
   logic [15:0] aw_queue[$];
+  longint aw_edges[$];
   logic [35:0] w_queue[$];
+  longint w_edges[$];
   logic [15:0] ar_queue[$];
   logic dec_srst;
   logic [LEN_W-1:0] dec_len;
@@ -202,10 +204,30 @@ module pfc_tb_latency #(
   int unsigned count_link_hidden;  // a frame with steps but no decoded beat between
   int unsigned count_link_between;  // such frames placed from their own frame start
 
-  // A write or read takes effect at the edge at which its BVALID or RVALID
-  // is first asserted, so it is applied in that cycle, ahead of the beats.
-  logic b_busy;
+  // A write executes at the first edge after its address and data are taken
+  // at which fewer than two earlier responses wait, a response taken at that
+  // edge still counting. It is applied in the cycle after that edge, ahead of
+  // the beats, once its response has been taken, and a push keeps the edge as
+  // its date. A write whose response is held past that cycle is applied late,
+  // which leaves the frame starts in between unsure (see late_push).
+  typedef struct {
+    logic [15:0] address;
+    logic [35:0] write;
+    longint executed;
+  } executed_t;
+
+  executed_t executed_writes[$];
+  logic [1:0] b_responses[$];  // taken, in order, ahead of their writes
+  int unsigned b_waiting;
   logic r_busy;
+
+  // Date that a push applied from now on can have at the earliest
+  function automatic longint earliest_push();
+    foreach (executed_writes[i]) begin
+      if (executed_writes[i].address == DEC_DESC_PUSH_ADDR) return executed_writes[i].executed;
+    end
+    return cycle;
+  endfunction
 
   function automatic int unsigned tag_distance(logic [TAG_W-1:0] frame_tag,
                                                logic [TAG_W-1:0] desc_tag);
@@ -267,7 +289,7 @@ module pfc_tb_latency #(
     resolve_take = take_serial;
     resolve_heads = heads;
     while (reached_end.size() != 0 &&
-           reached_end[0].first_cycle + COMPARE_LAG < cycle + OPEN_AFTER) begin
+           reached_end[0].first_cycle + COMPARE_LAG < earliest_push() + OPEN_AFTER) begin
       void'(reached_end.pop_front());
     end
 
@@ -368,7 +390,7 @@ module pfc_tb_latency #(
       int unsigned distance;
       seq = head + k;
       next_head = seq;
-      if (seq >= desc_count) return cycle + 1 + OPEN_AFTER > first_slot + longint'(k);
+      if (seq >= desc_count) return earliest_push() + OPEN_AFTER > first_slot + longint'(k);
       if (!pushed_descs.exists(seq)) return 1'b0;
       distance = tag_distance(tag, pushed_descs[seq].tag);
       if (distance >= HALF_TAGS || pushed_descs[seq].pushed + OPEN_AFTER > first_slot + longint'(k))
@@ -421,8 +443,13 @@ module pfc_tb_latency #(
 
   task automatic host_reset();
     aw_queue.delete();
+    aw_edges.delete();
     w_queue.delete();
+    w_edges.delete();
     ar_queue.delete();
+    executed_writes.delete();
+    b_responses.delete();
+    b_waiting = 0;
     dec_srst = 1'b0;
     last_term = 1'b1;
     chain_steps = 0;
@@ -505,9 +532,29 @@ module pfc_tb_latency #(
   task automatic host_cycle();
     bit read_done;
     logic [15:0] read_address;
-    if (s_axil_awvalid && s_axil_awready) aw_queue.push_back(s_axil_awaddr);
-    if (s_axil_wvalid && s_axil_wready) w_queue.push_back({s_axil_wstrb, s_axil_wdata});
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_queue.push_back(s_axil_awaddr);
+      aw_edges.push_back(cycle);
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_queue.push_back({s_axil_wstrb, s_axil_wdata});
+      w_edges.push_back(cycle);
+    end
     if (s_axil_arvalid && s_axil_arready) ar_queue.push_back(s_axil_araddr);
+
+    // Execution and response order of the write channel
+    if (aw_queue.size() != 0 && w_queue.size() != 0 && aw_edges[0] < cycle && w_edges[0] < cycle &&
+        b_waiting < 2) begin
+      executed_writes.push_back('{address: aw_queue.pop_front(), write: w_queue.pop_front(),
+                                executed: cycle});
+      void'(aw_edges.pop_front());
+      void'(w_edges.pop_front());
+      b_waiting++;
+    end
+    if (s_axil_bvalid && s_axil_bready) begin
+      b_responses.push_back(s_axil_bresp);
+      b_waiting--;
+    end
 
     // A read returns the value before a write that takes effect at its edge
     read_done = s_axil_rvalid && !r_busy && ar_queue.size() != 0;
@@ -525,13 +572,17 @@ module pfc_tb_latency #(
       end
     end
 
-    if (s_axil_bvalid && !b_busy && aw_queue.size() != 0 && w_queue.size() != 0) begin
+    while (executed_writes.size() != 0 && executed_writes[0].executed < cycle &&
+           b_responses.size() != 0) begin
       logic [15:0] address;
       logic [35:0] write;
+      longint executed;
       bit okay;
-      address = aw_queue.pop_front();
-      write = w_queue.pop_front();
-      okay = s_axil_bresp == 2'd0;
+      address = executed_writes[0].address;
+      write = executed_writes[0].write;
+      executed = executed_writes[0].executed;
+      void'(executed_writes.pop_front());
+      okay = b_responses.pop_front() == 2'd0;
       if (okay && address == CTRL_ADDR) begin
         dec_srst = write[1];
         if (write[1]) begin
@@ -545,7 +596,7 @@ module pfc_tb_latency #(
       if (okay && address == DEC_DESC_PUSH_ADDR) begin
         desc_rec_t desc;
         desc.seq = desc_count;
-        desc.pushed = cycle;
+        desc.pushed = executed;
         desc.tag = write[31:16];
         desc.length = dec_len;
         desc.rate = write[2:1];
@@ -911,7 +962,6 @@ module pfc_tb_latency #(
     if (!rst_n) begin
       host_reset();
       llr_reset();
-      b_busy <= 1'b0;
       r_busy <= 1'b0;
       beat_held <= 1'b0;
       last_dec_stall = -1;
@@ -941,7 +991,6 @@ module pfc_tb_latency #(
       host_cycle();
       llr_cycle();
       if (m_dec_tvalid && !m_dec_tready) last_dec_stall = cycle;
-      b_busy    <= s_axil_bvalid && !s_axil_bready;
       r_busy    <= s_axil_rvalid && !s_axil_rready;
       beat_held <= m_dec_tvalid && !m_dec_tready;
       if (dec_srst) begin

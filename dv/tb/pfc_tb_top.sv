@@ -122,6 +122,8 @@ module pfc_tb_top;
   initial begin
     sys.cycle = 0;
     rst_seen  = 1'b1;
+    b_seen    = -1;
+    r_seen    = -1;
     irq_seen  = 1'b0;
   end
   always @(posedge clk) begin
@@ -133,9 +135,11 @@ module pfc_tb_top;
   pfc_tb_trace trace;
   logic rst_seen;
   logic irq_seen;
-  logic [15:0] aw_queue[$];
-  logic [31:0] w_queue[$];
-  logic [15:0] ar_queue[$];
+  longint unsigned aw_queue[$];  // address, and the edge that took it
+  longint unsigned w_queue[$];
+  longint unsigned ar_queue[$];
+  longint b_seen;  // first cycle in which the waiting response was seen, -1 when none waits
+  longint r_seen;
 
   always @(posedge clk) begin
     if (sys.rst_n !== rst_seen) trace.line(sys.cycle, $sformatf("RST %0d", sys.rst_n));
@@ -173,20 +177,48 @@ module pfc_tb_top;
                  }
                  ));
 
+    // Each access carries the edges of its handshakes and the edge at which
+    // its response was first asserted, so that the checker can date it.
     if (!sys.rst_n) begin
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
+      b_seen = -1;
+      r_seen = -1;
     end else begin
-      if (axil.awvalid && axil.awready) aw_queue.push_back(axil.awaddr);
-      if (axil.wvalid && axil.wready) w_queue.push_back(axil.wdata);
-      if (axil.arvalid && axil.arready) ar_queue.push_back(axil.araddr);
-      if (axil.bvalid && axil.bready && aw_queue.size() != 0 && w_queue.size() != 0)
+      longint unsigned address;
+      longint unsigned data;
+      if (axil.awvalid && axil.awready) aw_queue.push_back({sys.cycle[47:0], axil.awaddr});
+      if (axil.wvalid && axil.wready) w_queue.push_back({sys.cycle[31:0], axil.wdata});
+      if (axil.arvalid && axil.arready) ar_queue.push_back({sys.cycle[47:0], axil.araddr});
+      if (axil.bvalid && b_seen < 0) b_seen = longint'(sys.cycle);
+      if (axil.rvalid && r_seen < 0) r_seen = longint'(sys.cycle);
+      if (axil.bvalid && axil.bready && aw_queue.size() != 0 && w_queue.size() != 0) begin
+        address = aw_queue.pop_front();
+        data = w_queue.pop_front();
         trace.line(sys.cycle, $sformatf(
-                   "AXW %0h %0h %0h", aw_queue.pop_front(), w_queue.pop_front(), axil.bresp));
-      if (axil.rvalid && axil.rready && ar_queue.size() != 0)
+                   "AXW %0h %0h %0h %0h %0h %0h",
+                   address[15:0],
+                   data[31:0],
+                   axil.bresp,
+                   address[63:16],
+                   data[63:32],
+                   b_seen - 1
+                   ));
+        b_seen = -1;
+      end
+      if (axil.rvalid && axil.rready && ar_queue.size() != 0) begin
+        address = ar_queue.pop_front();
         trace.line(sys.cycle, $sformatf(
-                   "AXR %0h %0h %0h", ar_queue.pop_front(), axil.rdata, axil.rresp));
+                   "AXR %0h %0h %0h %0h %0h",
+                   address[15:0],
+                   axil.rdata,
+                   axil.rresp,
+                   address[63:16],
+                   r_seen - 1
+                   ));
+        r_seen = -1;
+      end
     end
   end
 
