@@ -135,8 +135,8 @@ class Scenario:
 
     # descriptors
     def push(self, path, length, slot, rate, term, tag=None, expect=None, at=None):
-        """Push a descriptor and expect the response that the rules give. With `at`, the push takes effect at
-        that edge, and the length is written ahead of the wait."""
+        """Push a descriptor and expect the response that the rules give. With `at`, the push's B handshake is
+        at that edge, one edge after the push executes, and the length is written ahead of the wait."""
         if tag is None:
             tag = self.tag
             self.tag = (self.tag + 1) & 0xFFFF
@@ -2739,6 +2739,127 @@ def dec_tag_order(cfg, seed, name):
     return sc
 
 
+
+# DECODER PUSH AT ITS EXECUTION EDGE
+HOST_EXECUTE = HOST_WRITE - 1  # cycles from an A command to the edge at which the write that follows it executes
+HELD_NEXT = 1  # edges from one write of a WH line to the next, while at most one earlier response waits
+
+
+class EdgeScenario(Scenario):
+    """A scenario that also lists the planned execution edge of some decoder pushes and the cycle of their frame's
+    first beat, for the checker to confirm from the trace."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.planned = []  # (tag, push edge, first beat)
+
+    def write(self, root):
+        super().write(root)
+        with open(os.path.join(root, self.name, "pushes.txt"), "w") as fh:
+            fh.write(f"# {GENERATED}\n# tag edge first_beat\n")
+            fh.writelines(f"{tag:x} {edge} {beat}\n" for tag, edge, beat in self.planned)
+
+
+def push_held(sc, hold, length, tag, lead=()):
+    """DEC_DESC_LEN and a terminated rate-1/2 push of slot 0 on one WH line, behind the `lead` writes, with BREADY
+    low for `hold` cycles from the A command before it."""
+    assert sc.slot_valid[0] and tag_follows(sc.dec_tag, tag) and len(sc.outstanding[1]) < sc.cfg.cmpl_depth
+    writes = list(lead) + [(pm.DEC_DESC_LEN, length), (pm.DEC_DESC_PUSH, 1 << 3 | tag << 16)]
+    sc.host.append(f"WH {hold} " + " ".join(f"{addr:x} {data:x} {pm.OKAY:x}" for addr, data in writes))
+    sc.last_term[1] = 1
+    sc.last_slot[1] = 0
+    sc.outstanding[1].append(tag)
+    sc.dec_tag = tag
+
+
+def frame_cycles(sc, line, frames, first):
+    """Beats of the frames from cycle `first` on, and the cycle of each frame's first beat."""
+    stream = LlrStream(sc)
+    for frame in frames:
+        stream.add(frame)
+    cycles = line.stream(stream, first)
+    starts = []
+    index = 0
+    for frame in frames:
+        if frame.get("fate") == "lost":
+            starts.append(None)
+            continue
+        starts.append(cycles[index])
+        index += (len(frame["halves"]) + 1) // 2 if frame.get("pause") is None else 0
+    return starts
+
+
+def dec_push_exec(cfg, seed, name):
+    """A decoder descriptor D pushed at edge e to an idle input, with its frame F starting d cycles later.
+
+    F's first comparison runs in slot c - 1 with c = e + d, and D is open for the comparisons of slot e + 3 on,
+    so F binds for d of 4 and 5. For d = 3, F finds no descriptor and its beats count in NO_DESC. In every trial
+    a frame G follows with its descriptor pushed after F, so that a D left queued completes as lost at G's
+    comparison. In the lost trial a descriptor Y whose frame never arrives is ahead of D, so that F's second
+    comparison runs in slot e + 3. The held trials push with BREADY low while the DEC_DESC_LEN response waits, so
+    that the push executes well before its own BVALID, and one of them issues a third write so that the push
+    waits for a response to be taken before it executes.
+    """
+    sc = EdgeScenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    window = cfg.lat_dec_port + 700
+    state = {"cycle": host_time(sc) + 200, "tag": 49}
+    hold = 24
+
+    def trial(text, d, lost=False, held=None):
+        start = state["cycle"]
+        state["cycle"] += window
+        sc.comment(text)
+        frames = []
+        if lost:
+            frames.append({"length": 3, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "fate": "lost"})
+        f_frame = {"length": 3, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state)}
+        g_frame = {"length": 4, "slot": 0, "rate": 0, "term": 1, "tag": fresh_tag(state), "pause": 40}
+        frames += [f_frame, g_frame]
+        c = start + 300
+        e = c - d
+        starts = frame_cycles(sc, line, frames, c)
+        assert starts[-2] == c
+        if lost:
+            sc.push(1, 3, 0, 0, 1, tag=frames[0]["tag"])
+        if held is None:
+            sc.push(1, 3, 0, 0, 1, tag=f_frame["tag"], at=e + 1)
+        elif held == "one":
+            sc.until(e - HOST_EXECUTE - HELD_NEXT)
+            push_held(sc, hold, 3, f_frame["tag"])
+        else:
+            # BREADY rises at the hold-th edge after the A command and the first response is taken at the next
+            # edge. That response still counts there, so the push executes one edge later.
+            sc.until(e - hold - 2)
+            push_held(sc, hold, 3, f_frame["tag"], lead=[(pm.DEC_DESC_LEN, 7)])
+        sc.planned.append((f_frame["tag"], e, c))
+        sc.push(1, g_frame["length"], 0, 0, 1, tag=g_frame["tag"], at=starts[-1] - 20)
+        sc.drain(1)
+        sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+
+    for d in (4, 3, 5):
+        trial(f"D pushed at edge e with BREADY high, F's first beat at e + {d}", d)
+    trial("Y lost ahead of D, D pushed at edge e, F's first beat at e + 3, its second comparison in slot e + 3", 3,
+          lost=True)
+    for d in (4, 3):
+        trial(f"D pushed at edge e while the DEC_DESC_LEN response waits, F's first beat at e + {d}", d, held="one")
+    trial("D pushed at edge e after two responses waited, F's first beat at e + 4", 4, held="two")
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
+def push_exec_list():
+    lanes1 = build_config(1, 1, 16)
+    return [
+        ("small_dec_push_exec", SMALL, "dec", lambda n: dec_push_exec(SMALL, 115, n)),
+        ("lanes1_dec_push_exec", lanes1, "dec", lambda n: dec_push_exec(lanes1, 116, n)),
+        ("dec_push_exec", DEFAULT, "dec", lambda n: dec_push_exec(DEFAULT, 117, n)),
+    ]
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -3577,7 +3698,7 @@ def build_list():
 def extra_scenarios():
     """Scenarios generated by other modules, listed after the built-in ones."""
     import gen_bist
-    return gen_bist.build_list()
+    return gen_bist.build_list() + push_exec_list()
 
 
 def main():

@@ -489,6 +489,9 @@ package pfc_tb_pkg;
           "WB": begin
             write_line(text, path, line_number);
           end
+          "WH": begin
+            write_held_line(text, path, line_number);
+          end
           "WR": begin
             if ($sscanf(text, "WR %h %h %h", addr, data, resp) != 3) bad_line(path, line_number);
             write_read(addr[15:0], data, resp[1:0], $sformatf("%s:%0d", path, line_number));
@@ -563,6 +566,71 @@ package pfc_tb_pkg;
                path,
                line_number,
                i,
+               resps[i]
+               ));
+    endtask
+
+    // BREADY stays low for the given number of cycles from the start of the
+    // line while the writes go out one after another, so that later writes
+    // can execute while earlier responses wait. The responses are taken
+    // after that in parallel with the writes, because the slave may hold a
+    // further address until a response is taken.
+    task write_held(input logic [15:0] addr[$], input logic [31:0] data[$], input int hold,
+                    output logic [1:0] resp[$]);
+      int count;
+      count = addr.size();
+      resp  = {};
+      axil.bready <= 1'b0;
+      fork
+        begin
+          for (int i = 0; i < count; i++) begin
+            fork
+              send_aw(addr[i], 0);
+              send_w(data[i], 4'hF, 0);
+            join
+          end
+        end
+        begin
+          longint unsigned start;
+          repeat (hold) @(posedge axil.clk);
+          axil.bready <= 1'b1;
+          start = sys.cycle;
+          while (resp.size() < count) begin
+            @(posedge axil.clk);
+            handshake_timeout("B", start);
+            if (axil.bvalid) resp.push_back(axil.bresp);
+          end
+          axil.bready <= 1'b0;
+        end
+      join
+    endtask
+
+    // WH hold, then address, data and expected response of each write
+    task write_held_line(string text, string path, int line_number);
+      string_queue_t words;
+      logic [15:0] addrs[$];
+      logic [31:0] data[$];
+      logic [1:0] expected[$];
+      logic [1:0] resps[$];
+      logic [31:0] word;
+      words = split_words(text);
+      if (words.size() < 5 || words.size() % 3 != 2) bad_line(path, line_number);
+      for (int i = 2; i < words.size(); i += 3) begin
+        word = words[i].atohex();
+        addrs.push_back(word[15:0]);
+        data.push_back(words[i+1].atohex());
+        word = words[i+2].atohex();
+        expected.push_back(word[1:0]);
+      end
+      write_held(addrs, data, words[1].atoi(), resps);
+      foreach (resps[i])
+        if (resps[i] !== expected[i])
+          fail($sformatf(
+               "%s:%0d write %0d of the line: expected resp %0d, got %0d",
+               path,
+               line_number,
+               i,
+               expected[i],
                resps[i]
                ));
     endtask
