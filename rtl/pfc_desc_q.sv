@@ -125,6 +125,8 @@ module pfc_desc_q #(
   assign pop_accept = pop && head_valid;
 
   // REMAINDER
+  // The divider's last stage ends in the entry, head and next registers, so
+  // the mod_ signals must not pass through another register.
   pfc_len_mod #(
       .CFG(CFG),
       .INDEX_W(INDEX_W)

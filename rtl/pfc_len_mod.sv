@@ -1,8 +1,8 @@
-// Pipelined restoring divider that gives a frame length modulo the code period and its period count.
+// Restoring divider that gives a frame length modulo the code period and its period count.
 module pfc_len_mod #(
     parameter pfc_pkg::pfc_cfg_t CFG = pfc_pkg::PFC_CFG_DEFAULT,
     parameter int unsigned INDEX_W = 3,  // caller's handle, returned with the result
-    parameter int unsigned BITS_PER_STAGE = 4  // quotient bits resolved per register stage
+    parameter int unsigned BITS_PER_STAGE = 4  // quotient bits resolved per stage
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,12 +28,17 @@ module pfc_len_mod #(
   localparam int unsigned REM_W = T_W + 1;  // a shifted partial remainder is below 2T
 
   // STAGE REGISTERS
-  logic stage_valid[STAGES+1];
-  logic [INDEX_W-1:0] stage_index[STAGES+1];
-  logic [T_W-1:0] stage_period_len[STAGES+1];
+  // The last stage has no register. The caller must load its result into
+  // registers of its own, which saves a cycle between a push and its
+  // remainder.
+  logic stage_valid[STAGES];
+  logic [INDEX_W-1:0] stage_index[STAGES];
+  logic [T_W-1:0] stage_period_len[STAGES];
   logic [PAD_W-1:0] stage_dividend[STAGES];  // unresolved bits, most significant first
-  logic [REM_W-1:0] stage_rem[STAGES+1];
-  logic [PERIOD_W-1:0] stage_quot[STAGES+1];
+  logic [REM_W-1:0] stage_rem[STAGES];
+  logic [PERIOD_W-1:0] stage_quot[STAGES];
+  logic [REM_W-1:0] last_rem;
+  logic [T_W-1:0] last_period_len;
 
   assign stage_valid[0] = in_valid;
   assign stage_index[0] = in_index;
@@ -63,32 +68,32 @@ module pfc_len_mod #(
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stage_valid[s+1] <= 1'b0;
-      end else begin
-        stage_valid[s+1] <= stage_valid[s] && !clear;
+    if (s + 1 < STAGES) begin : g_register
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stage_valid[s+1] <= 1'b0;
+        end else begin
+          stage_valid[s+1] <= stage_valid[s] && !clear;
+        end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      stage_index[s+1] <= stage_index[s];
-      stage_period_len[s+1] <= stage_period_len[s];
-      stage_rem[s+1] <= rem_next;
-      stage_quot[s+1] <= quot_next;
-    end
-
-    if (s + 1 < STAGES) begin : g_shift
       always_ff @(posedge clk) begin
+        stage_index[s+1] <= stage_index[s];
+        stage_period_len[s+1] <= stage_period_len[s];
         stage_dividend[s+1] <= stage_dividend[s] << BITS_PER_STAGE;
+        stage_rem[s+1] <= rem_next;
+        stage_quot[s+1] <= quot_next;
       end
+    end else begin : g_last
+      assign out_valid = stage_valid[s];
+      assign out_index = stage_index[s];
+      assign last_rem = rem_next;
+      assign last_period_len = stage_period_len[s];
+      assign out_len_periods = quot_next;
     end
   end
 
-  assign out_valid = stage_valid[STAGES];
-  assign out_index = stage_index[STAGES];
-  assign out_len_mod = PHASE_W'(stage_rem[STAGES]);
-  assign out_len_periods = stage_quot[STAGES];
+  assign out_len_mod = PHASE_W'(last_rem);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -99,7 +104,7 @@ module pfc_len_mod #(
   assert property (@(posedge clk) disable iff (assert_off) in_valid |-> in_period_len >= T_W'(2));
   a_rem_range :
   assert property (@(posedge clk) disable iff (assert_off)
-    out_valid |-> stage_rem[STAGES] < REM_W'(stage_period_len[STAGES]));
+    out_valid |-> last_rem < REM_W'(last_period_len));
 `endif
 
 endmodule

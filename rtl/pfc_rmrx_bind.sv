@@ -74,8 +74,8 @@ module pfc_rmrx_bind #(
   // The tag comparisons stored with the halves were made on the head and the
   // entry behind it in the previous cycle, the decision cycle of the slot
   // before. After a take that entry is the head, so its comparisons are used.
-  // The queue shows a descriptor six cycles after its push, which opens it
-  // for the comparisons of the third slot after the push. When the
+  // A descriptor pushed at edge e shows at the queue head from edge e + 5,
+  // which opens it for the comparisons of slot e + 3. When the
   // comparisons found no descriptor, every frame start held now had its
   // comparison in that slot and has none, so pfc_rmrx_buf marks it dead and a
   // descriptor shown later never binds it.
