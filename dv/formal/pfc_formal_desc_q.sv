@@ -3,7 +3,7 @@ module pfc_formal_desc_q #(
     localparam int unsigned LEN_W_MASK = pfc_pkg::LEN_W,
     localparam int unsigned TAG_W_MASK = pfc_pkg::TAG_W,
     parameter int unsigned DEPTH = 4,
-    parameter int unsigned VIEW_BOUND = 6,  // cycles an entry may wait for the head or next view
+    parameter int unsigned VIEW_BOUND = 5,  // cycles an entry may wait for the head or next view
     parameter bit CHECK_MOD = 1'b1,  // check the length remainder and period count
     parameter logic [LEN_W_MASK-1:0] LENGTH_MASK = '1,  // length and tag bits compared in the entry check
     parameter logic [TAG_W_MASK-1:0] TAG_MASK = '1,

@@ -12,7 +12,7 @@ module tb_pfc_desc_q #(
   localparam int unsigned PROC_W = pfc_types#(CFG)::PROC_W;
   localparam int unsigned CYCLES = 40000;
   localparam int unsigned NUM_DUT = 3;
-  localparam int unsigned READY_BOUND = 12;  // push to a valid head or next entry, in cycles
+  localparam int unsigned SHOW_EDGES = 5;  // push edge to the first edge of the head or next view
   localparam int unsigned MAX_ERRORS = 20;
 
   typedef struct {
@@ -158,8 +158,8 @@ module tb_pfc_desc_q #(
                     ));
             end
           end
-        end else if (model.size() != 0 && cycle - model[0].push_cycle > READY_BOUND) begin
-          error(dut, "head not valid");
+        end else if (model.size() != 0 && cycle - model[0].push_cycle > SHOW_EDGES) begin
+          error(dut, "head not shown at the fifth edge after its push");
         end
 
         if (next_valid) begin
@@ -169,8 +169,8 @@ module tb_pfc_desc_q #(
                        32'(next_len_mod) != 32'(model[1].desc.length) % 32'(model[1].period_len)) begin
             error(dut, $sformatf("next %h, expected %h", next_desc, model[1].desc));
           end
-        end else if (model.size() > 1 && cycle - model[1].push_cycle > READY_BOUND) begin
-          error(dut, "next not valid");
+        end else if (model.size() > 1 && cycle - model[1].push_cycle > SHOW_EDGES) begin
+          error(dut, "next not shown at the fifth edge after its push");
         end
 
         // Model update

@@ -30,7 +30,11 @@ module tb_pfc_sched #(
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned PROC_W = pfc_types#(CFG)::PROC_W;
   localparam int unsigned BURST_FRAMES = CFG.enc_desc_depth;
-  localparam int unsigned MOD_LATENCY = 6;
+  // A decoder descriptor pushed at edge e must be open for the comparisons of
+  // slot e + 3. The take of that slot reaches the queue in cycle e + 7 and is
+  // decided on comparisons registered from the head and next views of cycle
+  // e + 6, so both views must show the entry from edge e + 5.
+  localparam int unsigned SHOW_EDGES = 5;
   // Largest counts of a frame: 2^24 - 1 data and 511 tail steps, two received
   // bits and one check per lane and step
   localparam int unsigned STEPS_W = pfc_pkg::LEN_W + 1;
@@ -322,6 +326,8 @@ module tb_pfc_sched #(
   int srst_done_kept;  // enc records completed in the first cycle of a soft reset
   bit enc_srst_first;  // the enc soft reset started in this cycle, its abort waits for the done
   longint forced_srst_cycle[2] = '{-1, -1};
+  longint forced_lost_first = -1;  // drive cycles that take the decoder head as lost
+  longint forced_lost_last = -1;
   int forced_srst_length[2];
 
   // DIRECTED PUSHES
@@ -739,8 +745,8 @@ module tb_pfc_sched #(
              ));
       end
     end else if (dec_queue.size() != 0 && srst_left[1] == 0 &&
-                 dec_frames[dec_queue[0]].push_cycle + MOD_LATENCY + 4 < cycle) begin
-      fail("dec head not shown after the remainder latency");
+                 dec_frames[dec_queue[0]].push_cycle + SHOW_EDGES < cycle) begin
+      fail("dec head not shown at the fifth edge after its push");
     end
 
     // Entry behind the head
@@ -764,8 +770,8 @@ module tb_pfc_sched #(
         end
       end
     end else if (dec_queue.size() > 1 && srst_left[1] == 0 &&
-                 dec_frames[dec_queue[1]].push_cycle + MOD_LATENCY + 4 < cycle) begin
-      fail("dec next not shown after the remainder latency");
+                 dec_frames[dec_queue[1]].push_cycle + SHOW_EDGES < cycle) begin
+      fail("dec next not shown at the fifth edge after its push");
     end
   endtask
 
@@ -976,7 +982,8 @@ module tb_pfc_sched #(
     if (dec_head_valid && dec_queue.size() != 0) begin
       int r;
       int seq;
-      r   = $urandom_range(0, 99);
+      r = (cycle >= forced_lost_first && cycle <= forced_lost_last) ? head_pct :
+          $urandom_range(0, 99);
       seq = dec_queue[0];
       if (r < head_pct) begin
         dec_head_bind = 1;
@@ -1225,6 +1232,65 @@ module tb_pfc_sched #(
     $display("tb_pfc_sched: decoder tag order case passed");
   endtask
 
+  // Edges from a decoder push to the first edge at which the head (view 0) or
+  // the entry behind it (view 1) shows the descriptor with its remainder
+  function automatic int shown_edges(int seq, bit view);
+    desc_t shown;
+    logic [PHASE_W-1:0] len_mod;
+    bit valid;
+    valid   = view ? dec_next_valid : dec_head_valid;
+    shown   = view ? dec_next : dec_head;
+    len_mod = view ? dec_next_len_mod : dec_head_len_mod;
+    if (!valid || shown !== dec_frames[seq].d) return -1;
+    if (int'(len_mod) != int'(dec_frames[seq].d.length) % dec_frames[seq].period_len) return -1;
+    if (!view && int'(dec_head_len_periods) !=
+        (int'(dec_frames[seq].d.length) / dec_frames[seq].period_len) % 128) begin
+      return -1;
+    end
+    return int'(cycle - dec_frames[seq].push_cycle) - 1;
+  endfunction
+
+  task automatic expect_shown(int seq, bit view, string what);
+    int edges;
+    edges = -1;
+    for (int c = 0; c < 12 && edges < 0; c++) begin
+      run_cycle();
+      edges = shown_edges(seq, view);
+    end
+    if (edges != int'(SHOW_EDGES)) begin
+      fail($sformatf("%s: shown %0d edges after its push, expected %0d", what, edges, SHOW_EDGES));
+    end
+  endtask
+
+  // Pushes to an empty queue, behind a head, and behind two heads that are
+  // taken as lost at the fourth and fifth edges after the push
+  task automatic dec_show_case();
+    int first;
+    forced_srst_cycle[1]  = cycle + 3;
+    forced_srst_length[1] = 2;
+    repeat (8) run_cycle();
+    if (srst_left[1] != 0 || dec_queue.size() != 0) fail("decoder soft reset of the show case");
+
+    first = dec_frames.size();
+    directed_pushes.push_back('{1, directed_desc(16'h0100, (1 << LEN_W) - 1), 1, "show, empty"});
+    run_cycle();
+    expect_shown(first, 0, "descriptor pushed into an empty queue");
+
+    directed_pushes.push_back('{1, directed_desc(16'h0101, 1000003), 1, "show, behind a head"});
+    run_cycle();
+    expect_shown(first + 1, 1, "descriptor pushed behind a head");
+
+    directed_pushes.push_back('{1, directed_desc(16'h0102, 4099), 1, "show, behind two"});
+    forced_lost_first = cycle + 5;
+    forced_lost_last  = cycle + 6;
+    run_cycle();
+    expect_shown(first + 2, 0, "descriptor pushed behind two heads taken as lost");
+    forced_lost_first = -1;
+    forced_lost_last  = -1;
+    if (dec_queue.size() != 1 || dec_queue[0] != first + 2) fail("show case: lost takes");
+    $display("tb_pfc_sched: decoder descriptors shown %0d edges after their push", SHOW_EDGES);
+  endtask
+
   task automatic wait_encoder_idle();
     for (int c = 0; c < 2000; c++) begin
       if (!step_active && enc_step_next >= enc_frames.size() && enc_dones.size() == 0 &&
@@ -1346,6 +1412,7 @@ module tb_pfc_sched #(
     end
     $display(
         "tb_pfc_sched: encoder soft reset at the completion cycle minus 1, 0 and plus 1 passed");
+    dec_show_case();
 
     // Back-to-back burst: descriptors first, then a source and sink that never stall
     wait_encoder_idle();
