@@ -14,7 +14,7 @@ ORDER = {"RST": 0, "AXR": 1, "AXW": 2, "INFO": 3, "CSTEP": 4, "CSTALL": 5, "CLOW
          "DEC": 9, "DSTALL": 10, "AXWC": 11, "IRQ": 12, "EV": 13}
 PROBE_SLACK = 4  # cycles after a reset in which a flushed step may still pass the probe
 IRQ_LAG = 1  # the irq pin is registered, so it follows IRQ_STATUS AND IRQ_ENABLE this many cycles late
-PUSH_MARGIN = 9  # an information beat this close to the edge of its encoder push is not held to line rate
+PUSH_MARGIN = 9  # an information beat this close to the edge of its encoder push may wait for the push
 
 
 class Mismatch(Exception):
@@ -424,7 +424,7 @@ class Checker:
             ready = max(offer, before["cycle"] + 1 + entry["nondata"])
             if entry["irregular"] or entry["push"] is None:
                 continue
-            if entry["push"] >= ready - PUSH_MARGIN:
+            if entry["push"] >= ready - PUSH_MARGIN and entry["cycle"] != ready:
                 late += 1
                 continue
             if any(before["cycle"] - 16 <= c <= entry["cycle"] + pm.LAT_ENC for c in self.coded_low):
