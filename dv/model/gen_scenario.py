@@ -2789,16 +2789,16 @@ def frame_cycles(sc, line, frames, first):
     return starts
 
 
-def dec_push_exec(cfg, seed, name):
+def dec_push_exec(cfg, seed, name, trials):
     """A decoder descriptor D pushed at edge e to an idle input, with its frame F starting d cycles later.
 
     F's first comparison runs in slot c - 1 with c = e + d, and D is open for the comparisons of slot e + 3 on,
     so F binds for d of 4 and 5. For d = 3, F finds no descriptor and its beats count in NO_DESC. In every trial
     a frame G follows with its descriptor pushed after F, so that a D left queued completes as lost at G's
-    comparison. In the lost trial a descriptor Y whose frame never arrives is ahead of D, so that F's second
-    comparison runs in slot e + 3. The held trials push with BREADY low while the DEC_DESC_LEN response waits, so
-    that the push executes well before its own BVALID, and one of them issues a third write so that the push
-    waits for a response to be taken before it executes.
+    comparison. Each trial is (kind, d). In a "lost" trial a descriptor Y whose frame never arrives is ahead of D,
+    so that F's second comparison runs in slot e + 3. A "one" trial pushes with BREADY low while the DEC_DESC_LEN
+    response waits, so that the push executes well before its own BVALID, and a "two" trial issues a third write
+    so that the push waits for a response to be taken before it executes.
     """
     sc = EdgeScenario(name, cfg, seed, path="dec")
     sc.stamp()
@@ -2839,25 +2839,32 @@ def dec_push_exec(cfg, seed, name):
         sc.drain(1)
         sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
 
-    for d in (4, 3, 5):
-        trial(f"D pushed at edge e with BREADY high, F's first beat at e + {d}", d)
-    trial("Y lost ahead of D, D pushed at edge e, F's first beat at e + 3, its second comparison in slot e + 3", 3,
-          lost=True)
-    for d in (4, 3):
-        trial(f"D pushed at edge e while the DEC_DESC_LEN response waits, F's first beat at e + {d}", d, held="one")
-    trial("D pushed at edge e after two responses waited, F's first beat at e + 4", 4, held="two")
+    texts = {"plain": "D pushed at edge e with BREADY high",
+             "lost": "Y lost ahead of D, D pushed at edge e with BREADY high",
+             "one": "D pushed at edge e while the DEC_DESC_LEN response waits",
+             "two": "D pushed at edge e after two responses waited"}
+    for kind, d in trials:
+        trial(f"{texts[kind]}, F's first beat at e + {d}", d, lost=kind == "lost",
+              held=kind if kind in ("one", "two") else None)
     finish(sc)
     sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
     return sc
 
 
+PUSH_TRIALS = {"exec": [("plain", 4), ("plain", 3), ("plain", 5)],
+               "lost": [("lost", 3)],
+               "held": [("one", 4), ("one", 3), ("two", 4)]}
+
+
 def push_exec_list():
     lanes1 = build_config(1, 1, 16)
-    return [
-        ("small_dec_push_exec", SMALL, "dec", lambda n: dec_push_exec(SMALL, 115, n)),
-        ("lanes1_dec_push_exec", lanes1, "dec", lambda n: dec_push_exec(lanes1, 116, n)),
-        ("dec_push_exec", DEFAULT, "dec", lambda n: dec_push_exec(DEFAULT, 117, n)),
-    ]
+    rows = []
+    for index, (kind, trials) in enumerate(PUSH_TRIALS.items()):
+        for offset, (prefix, cfg) in enumerate((("small_", SMALL), ("lanes1_", lanes1), ("", DEFAULT))):
+            seed = 115 + 3 * index + offset
+            rows.append((f"{prefix}dec_push_{kind}", cfg, "dec",
+                         lambda n, cfg=cfg, seed=seed, trials=trials: dec_push_exec(cfg, seed, n, trials)))
+    return rows
 
 
 # RANDOM REGRESSION
