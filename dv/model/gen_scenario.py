@@ -2739,7 +2739,6 @@ def dec_tag_order(cfg, seed, name):
     return sc
 
 
-
 # DECODER PUSH AT ITS EXECUTION EDGE
 HOST_EXECUTE = HOST_WRITE - 1  # cycles from an A command to the edge at which the write that follows it executes
 HELD_NEXT = 1  # edges from one write of a WH line to the next, while at most one earlier response waits
@@ -2785,7 +2784,7 @@ def frame_cycles(sc, line, frames, first):
             starts.append(None)
             continue
         starts.append(cycles[index])
-        index += (len(frame["halves"]) + 1) // 2 if frame.get("pause") is None else 0
+        index += (len(frame["halves"]) + 1) // 2
     return starts
 
 
