@@ -187,7 +187,9 @@ Ports
 -----
 
 One clock and one active-low asynchronous reset. All streams are AXI4-Stream
-and transfer on TVALID and TREADY high at a rising edge.
+and transfer on TVALID and TREADY high at a rising edge. Cycle c ends at
+rising edge c. A transfer at edge c is taken in cycle c, and a value changed
+at edge c is seen from cycle c + 1.
 
 =========================  ======  ===========  ================================
 Port                       Dir     Width        Notes
@@ -401,11 +403,18 @@ Registers
 All registers are 32 bits at word-aligned byte addresses. A write with WSTRB
 other than 0xF, a write to a read-only register and any access to an
 unlisted address return SLVERR and have no effect (reads return zero). A
-read of a write-only register returns SLVERR and zero. Read and write
-channels are independent and take back-to-back transfers. A write takes
-effect at the rising edge at which its BVALID is first asserted, and a read
-returns the value present at the edge at which its RVALID is first
-asserted.
+read of a write-only register returns SLVERR and zero.
+
+Read and write channels are independent, and each takes back-to-back
+transfers and executes its accesses in order, at most one per edge. A
+channel executes an access at the first rising edge after its address (and,
+for a write, its data) has been taken at which fewer than two earlier
+responses of the channel wait to be taken, a response taken at that edge
+still counting. A write takes effect, and a read takes the value present, at
+the edge at which it executes. Its BVALID or RVALID is first asserted at
+that edge, or, while an earlier response of the channel waits, at the edge
+at which that response is taken.
+
 
 ======  =================  ======  ===========  ================================
 Offset  Name               Access  Reset        Fields
@@ -466,9 +475,9 @@ first step. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
 no record is ready, and a pop with no ready record returns SLVERR. A write
 or a read of TBL_DATA increments the word index of TBL_ADDR afterwards,
 including on SLVERR, except after a write with WSTRB other than 0xF, which
-has no effect at all. A TBL_DATA read and write in the same cycle both use
-the old index, which then advances by two, and a TBL_ADDR write in that
-cycle wins over any increment. A read of a reserved table index returns
+has no effect at all. A TBL_DATA read and write that execute at one edge
+both use the old index, which then advances by two, and a TBL_ADDR write at
+that edge wins over any increment. A read of a reserved table index returns
 zero with OKAY, and a write to one is refused and counted like a write to
 a locked slot. ENC_CMPL_W1 and the other record words read zero when no
 record is ready. The free-entries field of ENC_Q_STATUS and DEC_Q_STATUS
@@ -518,14 +527,15 @@ The ``irq`` pin is registered. In each cycle it shows the OR of
 IRQ_STATUS AND IRQ_ENABLE of the cycle before.
 
 An event of cycle c is in its counter and IRQ_STATUS bit from cycle c + 1,
-so the first read that returns it is one whose RVALID is first asserted at
-the edge that ends cycle c + 1. DEC_LOST counts in the cycle in which the
-lost record completes. CORRECTED and UNSAT add a decoder record's counts in
-the cycle in which it completes, and aborted and lost records add nothing.
-ENC_FRAMES and DEC_FRAMES, with ENC_DONE and DEC_DONE, count one record per
-cycle in completion order. Each record counts in the first cycle after its
-completion that no earlier record of its path has taken, so the records
-that a soft reset aborts together count in consecutive cycles.
+so the first read that returns it is one that executes at edge c + 1.
+DEC_LOST counts in the cycle in which the lost record completes. CORRECTED
+and UNSAT add a decoder record's counts in the cycle in which it completes,
+and aborted and lost records add nothing. ENC_FRAMES and DEC_FRAMES, with
+ENC_DONE and DEC_DONE, count one record per cycle in completion order. Each
+record counts in the first cycle after its completion that no earlier record
+of its path has taken, so the records that a soft reset aborts together
+count in consecutive cycles.
+
 
 NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
 discards it. The slot rule places the discard of a dropped beat in the cycle
@@ -547,10 +557,12 @@ depend on W.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
+A register access meets other requests at the edge at which it executes.
+
 ================================================  ===========================
 Case                                              Outcome
 ================================================  ===========================
-AXI read and write of one register in a cycle     the read returns the value
+AXI read and write of one register at one edge    the read returns the value
                                                   before the write
 counter read while it counts                      the value before the
                                                   increment of that cycle
@@ -565,7 +577,10 @@ descriptor push and slot write                    cannot meet: both are AXI
 decoder descriptor push and an LLR frame start    the descriptor takes part
                                                   in the comparisons of slot
                                                   e + 3 and later, with e
-                                                  the edge of its push
+                                                  the edge at which the push
+                                                  executes
+BIST_STATUS snapshot and BIST_CLEAR at one edge   the snapshot holds the
+                                                  statistics before the clear
 ================================================  ===========================
 
 Slot use and commit
@@ -597,7 +612,7 @@ the oldest open decoder descriptor, Y:
 - otherwise, or no open descriptor: the frame has no descriptor. Its beats
   are dropped up to the next frame start and NO_DESC counts them.
 
-A descriptor whose push takes effect at edge e is open for the comparisons
+A descriptor whose push executes at edge e is open for the comparisons
 of slot e + 3 and later. The comparison of slot j is the one that runs in
 slot j and acts in slot j + 1 ("Step slots" pins these slots). A comparison
 of an earlier slot does not see the descriptor.
@@ -1110,14 +1125,16 @@ CRC registers. A beat transferred at rising edge e is taken into the
 statistics at edge e + 3.
 
 A read of BIST_STATUS takes a snapshot of all of them at the edge at which
-its RVALID is first asserted. The snapshot holds every beat taken into the
-statistics before that edge. Registers 0x420 to 0x44C return the snapshot,
-never the live values, so software reads BIST_STATUS first and then any
-mix of the others. A _HI register holds bits 47:32 of the count in [15:0],
-with [31:16] zero, and a CRC register holds the final signature. The
-snapshot reads zero after reset. BIST_STATUS itself returns live status:
-CHK_IN_FRAME while the checker has an open frame, and NOISE_VALID while
-the noise generator gives valid samples.
+the read executes. The snapshot holds every beat taken into the statistics
+before that edge. Registers 0x420 to 0x44C return the snapshot, never the
+live values, so software reads BIST_STATUS first and then any mix of the
+others. A _HI register holds bits 47:32 of the count in [15:0], with [31:16]
+zero, and a CRC register holds the final signature. The snapshot reads zero
+after reset.
+
+BIST_STATUS itself returns live status: CHK_IN_FRAME while the checker has
+an open frame, and NOISE_VALID while the noise generator gives valid
+samples.
 
 A write to BIST_CLEAR, at the edge at which it takes effect, sets every
 live statistic to its empty value (zero counts, an empty CRC). A beat taken
