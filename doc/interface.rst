@@ -165,9 +165,11 @@ Word index               Name        Fields
 =======================  ==========  =======================================
 
 A word reads back as it was written, with the bits above the stored width
-of each field at zero. The table RAM is not cleared by ``rst_n``, so a word
-that has not been written since power-up reads an undefined value. Word 0x103 + 4 phi and
-every index not listed is reserved: a write to it is refused with SLVERR.
+of each field at zero. Word 0x103 + 4 phi and every index not listed is
+reserved, and a write to it is refused with SLVERR.
+
+``rst_n`` leaves every table word undefined, so after ``rst_n`` the host
+writes a slot's words again before it commits the slot.
 
 Pre-store bank map
 ~~~~~~~~~~~~~~~~~~
@@ -855,7 +857,8 @@ Resets
 =================  ==========================================================
 Reset              Effect
 =================  ==========================================================
-``rst_n``          everything returns to its reset value, slots invalid
+``rst_n``          everything returns to its reset value, slots invalid,
+                   table words undefined
 CTRL.ENC_SRST      encoder queue flushed, frames in flight aborted, info
                    TREADY and coded TVALID low while set
 CTRL.DEC_SRST      decoder queue, LLR buffer, pipeline control and output

@@ -287,8 +287,12 @@ flops and the others are tiles.
 A reader reads a slot only while the slot is locked, and a locked slot
 is never written, so a row write never meets a read of the same row that
 is used. The host copy forwards a word written at the edge at which it is
-read. The table words have no reset: ``rst_n`` clears the valid bits and
-the generations and leaves the words as they were.
+read. The table words have no reset. ``rst_n`` clears the valid bits and
+the generations, and it also clears the flops and FIFO levels that give the
+row write its strobe, slot and index. An ``rst_n`` asserted just before an
+edge of a table write can therefore store a word at a mixed or zero index,
+and each reader copy decodes its own enable, so every table word is
+undefined after ``rst_n``.
 
 Completion-queue storage
 ------------------------

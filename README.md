@@ -311,9 +311,11 @@ These are open today. Each stays listed until it is fixed.
   40 seeds of the earlier regression generator. The current generator also
   pops, clears counters and clears IRQ_STATUS within two cycles of encoder
   completions.
-- The table RAM is not cleared by `rst_n`, so a table word that has not
-  been written since power-up reads an undefined value, as the
-  specification states.
+- `rst_n` leaves every table word undefined, so after `rst_n` the host
+  writes a slot's words again before it commits the slot. A table write cut
+  by `rst_n` can store its word at a mixed or zero index, because the table
+  stores have no reset while the write strobe, slot and index are cleared
+  asynchronously.
 - In `pfc_rmrx_step` the implicit `else` of the drop decision for a frame
   start that matches no descriptor can never be taken, because the
   condition is always true there. The coverage exclusion gives the reason,
