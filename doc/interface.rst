@@ -165,8 +165,10 @@ Word index               Name        Fields
 =======================  ==========  =======================================
 
 A word reads back as it was written, with the bits above the stored width
-of each field at zero. Word 0x103 + 4 phi and every index not listed is
-reserved, and a write to it is refused with SLVERR.
+of each field at zero. M keeps log2(m_max) + 1 bits, T log2(t_max) + 1, each
+DELAY and FWD term log2(m_max), TAIL 9 and each TMASK word min(m_max, 32).
+PUNCT and BANKMAP keep every listed bit. Word 0x103 + 4 phi and every index
+not listed is reserved, and a write to it is refused with SLVERR.
 
 ``rst_n`` leaves every table word undefined, so after ``rst_n`` the host
 writes a slot's words again before it commits the slot.
@@ -179,11 +181,15 @@ U2 and U3 from the bit's entry until its check runs. A step at phase phi
 makes eight pre-store accesses, listed in BANKMAP order: k = 0 to 3 write
 the entering bit's DA, U1, U2 and U3 messages, and k = 4 to 7 read the DA,
 U1, U2 and U3 messages that check t needs. An access at period count n goes
-to word ``base + ((n - q) mod W)`` of bank ``bank``. A write uses q = 0 and
-a read uses q = floor((phi_bit + f) / T), where f is the edge's forward
-offset and phi_bit the bit's phase, so both reach the same word. The table
-generator colors the edges so that the eight banks of every phase are
-distinct, and places the words so that no two live messages share a word.
+to word ``base + ((n - q) mod W)`` of bank ``bank``. Each bank holds m_max
+words, and a word index is taken modulo m_max. A write uses q = 0 and a read
+uses q = floor((phi_bit + f) / T), where f is the edge's forward offset and
+phi_bit the bit's phase, so both reach the same word.
+
+Bank numbers are below n_pre_banks (BUILD1), and a table with a higher one
+is invalid. The table generator colors the edges so that the eight banks of
+every phase are distinct, and places the words so that no two live messages
+share a word.
 
 Ports
 -----
@@ -350,8 +356,9 @@ IRQ_STATUS when any of these holds:
 - the descriptor queue is full
 - no completion entry can be reserved
 - the named slot is not committed
-- the previous accepted descriptor of the path was continuous and names the
-  other slot
+- the previous descriptor accepted on the path since its last reset
+  (``rst_n`` or the path's soft reset) was continuous and names the other
+  slot
 - the length is zero
 - the path is in soft reset
 - the path is the decoder and the tag is not 1 to 32767 ahead, modulo
@@ -372,7 +379,7 @@ status word, the step count (tail included) and, for the decoder, the
 corrected-bit and unsatisfied-check counts. An aborted record keeps the tag
 of its descriptor and has valid, frame_err, aborted and terminated (from its
 descriptor) set. Every other field of it is zero. A lost record has valid,
-frame_err, lost and terminated set and zero counts.
+frame_err, lost and terminated (from its descriptor) set and zero counts.
 
 Corrected bits are the decisions that differ from the sign of their
 received LLR (a zero LLR counts as bit 0), over every received LLR of the
@@ -416,7 +423,6 @@ still counting. A write takes effect, and a read takes the value present, at
 the edge at which it executes. Its BVALID or RVALID is first asserted at
 that edge, or, while an earlier response of the channel waits, at the edge
 at which that response is taken.
-
 
 ======  =================  ======  ===========  ================================
 Offset  Name               Access  Reset        Fields
@@ -467,23 +473,28 @@ Offset  Name               Access  Reset        Fields
 
 A write to DEC_CFG with ACTIVE of 0 or above num_proc, or OFFSET above 31,
 returns SLVERR and has no effect (bits above 12 are ignored, so only ACTIVE
-can be out of range). The queued-descriptor count of
-ENC_Q_STATUS and DEC_Q_STATUS counts accepted descriptors whose frame has
-not started (encoder: no step issued, decoder: not bound). A frame in
-flight holds its completion entry but no queue entry, and the queue is full
-when the count equals its depth. A decoder descriptor leaves the count when
-its frame binds, no later than D_RX cycles after the slot of the frame's
-first step. ENC_CMPL_W0 and DEC_CMPL_W0 read zero when
-no record is ready, and a pop with no ready record returns SLVERR. A write
-or a read of TBL_DATA increments the word index of TBL_ADDR afterwards,
-including on SLVERR, except after a write with WSTRB other than 0xF, which
-has no effect at all. A TBL_DATA read and write that execute at one edge
-both use the old index, which then advances by two, and a TBL_ADDR write at
-that edge wins over any increment. A read of a reserved table index returns
-zero with OKAY, and a write to one is refused and counted like a write to
-a locked slot. ENC_CMPL_W1 and the other record words read zero when no
-record is ready. The free-entries field of ENC_Q_STATUS and DEC_Q_STATUS
-reads cmpl_depth after reset.
+can be out of range).
+
+The queued-descriptor count of ENC_Q_STATUS and DEC_Q_STATUS counts
+accepted descriptors whose frame has not started. An encoder descriptor
+leaves the count two cycles after the handshake of its frame's first
+information beat, and a decoder descriptor in cycle s + 3 of its take in
+slot s. Descriptors that a soft reset flushes still count in the first cycle
+in which the reset bit reads 1, and not from the next. A frame in flight
+holds its completion entry but no queue entry, and the queue is full when
+the count equals its depth. The free-entries field reads cmpl_depth after
+reset.
+
+ENC_CMPL_W0, ENC_CMPL_W1 and the other record words read zero when no
+record is ready, and a pop with no ready record returns SLVERR.
+
+A write or a read of TBL_DATA increments the word index of TBL_ADDR
+afterwards, including on SLVERR, except after a write with WSTRB other than
+0xF, which has no effect at all. A TBL_DATA read and write that execute at
+one edge both use the old index, which then advances by two, and a TBL_ADDR
+write at that edge wins over any increment. A read of a reserved table
+index returns zero with OKAY, and a write to one is refused and counted like
+a write to a locked slot.
 
 Interrupts and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,7 +534,13 @@ first dropped step reaches the output FIFO write, because the event leaves
 the output unit from a register. It counts even when a soft reset starts
 in the cycle of that write. A frame that a soft reset aborts afterwards
 keeps these counts, although its record shows only ``aborted``. An event
-whose step a soft reset flushes before that cycle is not counted.
+whose step a soft reset flushes before that cycle is not counted. A step or
+close notice that enters the decoder head in the first cycle in which
+DEC_SRST reads 1 still counts its UNDERRUN, DEC_SHORT and DEC_LONG.
+ENC_SHORT, ENC_LONG and TERM_FAIL count in a cycle that is free from the
+information beat that reveals them (the frame's last information beat for
+TERM_FAIL) to the frame's last coded beat, so an encoder soft reset in that
+interval may leave them uncounted.
 
 The ``irq`` pin is registered. In each cycle it shows the OR of
 IRQ_STATUS AND IRQ_ENABLE of the cycle before.
@@ -537,7 +554,6 @@ ENC_DONE and DEC_DONE, count one record per cycle in completion order. Each
 record counts in the first cycle after its completion that no earlier record
 of its path has taken, so the records that a soft reset aborts together
 count in consecutive cycles.
-
 
 NO_DESC and OVERRUN count an LLR beat once, in the cycle in which the input
 discards it. The slot rule places the discard of a dropped beat in the cycle
@@ -631,15 +647,19 @@ and err if that beat has not yet been written, which holds exactly when its
 slot is the one just before the carrying step's slot. In every other case a
 closing beat is written, but only if the frame has beats without TLAST. A
 closing beat for a riding close is written in the cycle before the carrying
-step's write and does not delay it. A
-short end inside the tail sets no err on decoded beats, only
-``short_frame`` in the record. A short frame with no information step
-produces no output beat. No
-fill steps are issued. A beat that carries at least one LLR dropped for
-want of a descriptor counts once in NO_DESC. If the expected length is
-reached first, the rest is dropped up to ``eof`` and the frame is flagged
-``long_frame``. After a reset or a dropped beat the input drops data up to
-the next frame start.
+step's write and does not delay it. No fill steps are issued.
+
+A short end inside the tail (on a received tail step) sets no err on decoded
+beats, only ``short_frame`` in the record. A terminated frame that ends at
+its last information step is closed early like any other short frame. A
+short frame with no information step produces no output beat.
+
+A frame is ``long_frame`` when the half that completes its expected length
+has no ``eof``, and the rest is dropped up to the next ``eof`` or frame
+start. After a reset or a dropped beat the input drops data up to the next
+frame start. LLR beats outside any frame, between an ``eof`` and the next
+frame start, are discarded and count nowhere. A beat that carries at least
+one LLR dropped for want of a descriptor counts once in NO_DESC.
 
 Phase and period always advance by the descriptor's full length (tail
 included), so a chain keeps the encoder's phase across a short or lost
@@ -862,8 +882,10 @@ Reset              Effect
 CTRL.ENC_SRST      encoder queue flushed, frames in flight aborted, info
                    TREADY and coded TVALID low while set
 CTRL.DEC_SRST      decoder queue, LLR buffer, pipeline control and output
-                   FIFO flushed, frames in flight aborted, decoded TVALID
-                   low while set; LLR beats are ignored while set
+                   FIFO flushed, frames in flight aborted, LLR beats ignored
+                   while set, decoded TVALID low from the cycle after the bit
+                   first reads 1 (the beat on offer in that cycle can still
+                   transfer)
 =================  ==========================================================
 
 A soft reset is held while its bit is 1. Registers, counters, interrupt
@@ -1054,9 +1076,9 @@ A frame stays open up to and including its TLAST beat.
   beats had ``err`` set or any compared beat had a differing lane.
 - A ``sof`` beat inside an open frame starts the new frame, and the old one
   is dropped without counting in FRAMES. A decoder soft reset closes the
-  open frame in the same way. Decoded out can still transfer one beat at
-  the edge after the one at which DEC_SRST is set, and that beat is counted
-  under the rules above before the frame closes.
+  open frame in the same way. A beat that decoded out still transfers in
+  the first cycle in which DEC_SRST reads 1 (see "Resets") is counted under
+  the rules above before the frame closes.
 
 A lost frame produces no beats, and an overflowed or short frame ends with
 an ``err`` beat, so none of them charges bit errors to the next frame.
@@ -1086,8 +1108,9 @@ The last three columns give the bytes per beat. The info signature includes
 beats the input takes and drops (long frames, the drop after a soft reset).
 The coded signature includes the zero half 1 of a partial beat. The LLR
 signature includes beats that pfc_rmrx drops or ignores (no descriptor,
-overrun, LLR in during a decoder soft reset). In loopback the coded signature sees every
-loopback beat, because ``tx_coded_tready`` is 1.
+overrun, outside a frame, LLR in during a decoder soft reset). In
+loopback the coded signature sees every loopback beat, because
+``tx_coded_tready`` is 1.
 
 Loopback
 ~~~~~~~~
@@ -1137,7 +1160,10 @@ after reset.
 
 BIST_STATUS itself returns live status: CHK_IN_FRAME while the checker has
 an open frame, and NOISE_VALID while the noise generator gives valid
-samples.
+samples. NOISE_VALID may read either value in the six cycles after the edge
+at which a write restarts the noise generator, and from the seventh it is 1
+while LB_EN and NOISE_EN are set. CHK_IN_FRAME changes in the second cycle
+after the decoded beat that opens or closes the checker's frame is taken.
 
 A write to BIST_CLEAR, at the edge at which it takes effect, sets every
 live statistic to its empty value (zero counts, an empty CRC). A beat taken
