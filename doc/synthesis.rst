@@ -1076,18 +1076,23 @@ stops there and fails. ``JOBS`` sets the number of OpenROAD threads
 reads each block's reports and prints one line per block:
 
 - standard cells and macros after synthesis
-- worst setup and hold slack at WC and BC after route, from
-  ``reports/.../6_corners.rpt``, which ``syn/pnr/corners.tcl`` writes at
-  the end of the flow with the extracted parasitics
+- worst setup and hold slack at WC and BC after route, over the paths of
+  every path group sorted together, from ``reports/.../6_corners.rpt``,
+  which ``syn/pnr/corners.tcl`` writes at the end of the flow with the
+  extracted parasitics
+- the same checks for the data paths alone (path group ``clk``), and the
+  recovery and removal slack of ``rst_n`` (path group ``asynchronous``)
 - design area and utilization from the final report
 - the router's DRC count after the last iteration, and nets left without
   wires
 - run time, the sum of every step, and the peak memory of any step
 
-It fails when a report or a section of one is missing, on negative slack,
-a DRC violation or an unrouted net, when placed and synthesized macro
-counts differ, and above 55,000 cells. The recovery and removal slack of
-``rst_n`` at WC is printed below its block.
+It fails when a report or a section of one is missing, on a line of
+``6_corners.rpt`` that it does not parse, on a check with no path, on
+negative slack in any of these checks at either corner, on a DRC violation
+or an unrouted net, when placed and synthesized macro counts differ, and
+above 55,000 cells. The data-path and ``rst_n`` slacks are printed below
+the block's line.
 
 Layout results
 ~~~~~~~~~~~~~~
