@@ -1,4 +1,4 @@
-// Unit testbench of pfc_gng against model vectors, with sample capture and an inverse-CDF sweep for the statistics check.
+// Unit testbench of pfc_gng: model vectors, a seed-bit check, and sample capture and an inverse-CDF sweep for the statistics check.
 module tb_pfc_gng;
 
   localparam int unsigned WATCHDOG = 2_000_000;
@@ -148,16 +148,117 @@ module tb_pfc_gng;
     $fclose(sweep_fd);
   endtask
 
+  // SEED BITS
+  // Flipping any one seed bit must change the uniforms and the noise of every
+  // stream. The default build holds every stream that a smaller build uses.
+  localparam int unsigned SEED_RUN = 24;  // steps and valid beats compared per seed
+  localparam logic [31:0] SEED_BASES[4] = '{
+      32'h0000_0000,
+      32'hFFFF_FFFF,
+      32'h8000_0001,
+      32'h6C07_8965
+  };
+
+  typedef logic [SAMPLES-1:0][31:0] uniform_beat_t;
+  typedef logic [SAMPLES-1:0][15:0] noise_beat_t;
+
+  logic                 seed_rst_n = 1'b0;
+  logic                 seed_load = 1'b0;
+  logic          [31:0] seed_value = '0;
+  logic                 seed_valid;
+  noise_beat_t          seed_noise;
+  uniform_beat_t        seed_uniform;
+
+  logic                 seed_done = 1'b0;
+  int                   seed_errors = 0;
+  int                   seed_pairs = 0;
+
+  pfc_gng #(
+      .CFG(CFG)
+  ) u_seed (
+      .clk(clk),
+      .rst_n(seed_rst_n),
+      .enable(1'b1),
+      .seed_load(seed_load),
+      .seed(seed_value),
+      .scale(16'h0180),
+      .noise_valid(seed_valid),
+      .noise(seed_noise)
+  );
+
+  for (genvar i = 0; i < SAMPLES; i++) begin : g_seed_uniform
+    assign seed_uniform[i] = u_seed.g_sample[i].uniform;
+  end
+
+  uniform_beat_t uniform_base[SEED_RUN];
+  uniform_beat_t uniform_trial[SEED_RUN];
+  noise_beat_t noise_base[SEED_RUN];
+  noise_beat_t noise_trial[SEED_RUN];
+
+  // The uniform of the seeded state is left out, because the noise never uses it.
+  task automatic record_seed(input logic [31:0] value);
+    int steps = 0;
+    int beats = 0;
+    @(negedge clk);
+    seed_value = value;
+    seed_load  = 1'b1;
+    @(negedge clk);
+    seed_load = 1'b0;
+    while (steps < SEED_RUN || beats < SEED_RUN) begin
+      @(negedge clk);
+      #1;
+      if (steps < SEED_RUN) uniform_trial[steps++] = seed_uniform;
+      if (seed_valid && beats < SEED_RUN) noise_trial[beats++] = seed_noise;
+    end
+  endtask
+
+  task automatic compare_seed(input logic [31:0] base, input int unsigned bit_index);
+    for (int i = 0; i < SAMPLES; i++) begin
+      bit uniform_same = 1'b1;
+      bit noise_same = 1'b1;
+      for (int k = 0; k < SEED_RUN; k++) begin
+        if (uniform_trial[k][i] != uniform_base[k][i]) uniform_same = 1'b0;
+        if (noise_trial[k][i] != noise_base[k][i]) noise_same = 1'b0;
+      end
+      seed_pairs++;
+      if (uniform_same || noise_same) begin
+        seed_errors++;
+        if (seed_errors <= 10) begin
+          $display("seed %h and bit %0d flipped: stream %0d repeats its %s", base, bit_index, i,
+                   uniform_same ? "uniforms" : "noise");
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    repeat (2) @(negedge clk);
+    seed_rst_n = 1'b1;
+    foreach (SEED_BASES[s]) begin
+      record_seed(SEED_BASES[s]);
+      uniform_base = uniform_trial;
+      noise_base   = noise_trial;
+      for (int b = 0; b < 32; b++) begin
+        record_seed(SEED_BASES[s] ^ (32'd1 << b));
+        compare_seed(SEED_BASES[s], b);
+      end
+    end
+    seed_done = 1'b1;
+  end
+
   // SEQUENCE
   initial begin
     string path;
     if ($value$plusargs("CAPTURE=%s", path)) run_capture(path);
     if ($value$plusargs("SWEEP=%s", path)) run_sweep(path);
-    wait (&done);
+    wait (&done && seed_done);
     for (int i = 0; i < 3; i++) begin
       $display("vectors %0d: %0d beats checked, %0d errors", i, checked[i], errors[i]);
     end
-    if (errors.sum() != 0) $fatal(1, "FAIL tb_pfc_gng: %0d mismatches", errors.sum());
+    $display("seed bits: %0d stream pairs checked, %0d repeated", seed_pairs, seed_errors);
+    if (errors.sum() != 0 || seed_errors != 0) begin
+      $fatal(1, "FAIL tb_pfc_gng: %0d mismatches, %0d repeated streams", errors.sum(), seed_errors);
+    end
     $display("PASS tb_pfc_gng");
     $finish;
   end
