@@ -56,15 +56,18 @@ The three words of stream i are loaded from the one seed as
 
 where rotl(seed, 1) rotates the 32-bit seed left by one bit and the masks are
 random 32-bit constants of the generated package (64 streams). The forced bit
-keeps every component above its forbidden range (below 2, 8 and 16). A step
-keeps bits 31:1 of s1, 31:3 of s2 and 31:4 of s3, and the rotation carries
-seed bit 0 into a kept bit of s1. Seed bits 29:0 then reach kept bits of s1,
-bit 31 of s2 and bit 30 of s3, so no two seeds give the same streams. Each
-stream starts at an unrelated point of
-the period, and the SciPy test checks that no correlation between two
-streams reaches 0.05. The
-states have no reset. Instead the first clock edge after a reset loads seed
-0, so that no state flip-flop needs a set or reset pin.
+keeps every component above its forbidden range (below 2, 8 and 16).
+
+A step reads only bits 31:1 of s1, 31:3 of s2 and 31:4 of s3, and it maps
+these 88 bits one to one. A seed bit that reaches none of them is lost after
+the first step. The rotation moves seed bits 29:0 to bits 30:1 of s1, seed
+bit 30 reaches bit 30 of s3 and seed bit 31 reaches bit 31 of s2, so no two
+seeds give the same streams. Each stream starts at an unrelated point of the
+period, and the SciPy test checks that no correlation between two streams
+reaches 0.05.
+
+The states have no reset. Instead the first clock edge after a reset loads
+seed 0, so that no state flip-flop needs a set or reset pin.
 
 We drop the uniform of the seeded state itself, because it is a plain
 function of the seed. Sample k of a stream (k = 1, 2, ...) uses the uniform
