@@ -4,6 +4,8 @@ import random
 import re
 from pathlib import Path
 
+import numpy as np
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE_SV = ROOT / "rtl" / "pfc_gng_table.sv"
 
@@ -34,8 +36,15 @@ class Table:
             raise RuntimeError(f"gng_model: no table found in {path}")
 
 
+def rotl(value, count):
+    count %= 32
+    return ((value << count) | (value >> (32 - count))) & WORD
+
+
 def seeded(table, stream, seed):
-    return tuple((seed ^ mask) | forced for mask, forced in zip(table.masks[stream], FORCED))
+    # Word 1 takes the seed rotated left by one, so that seed bit 0 lands in a bit that a step keeps
+    loaded = (rotl(seed, 1), seed, seed)
+    return tuple((value ^ mask) | forced for value, mask, forced in zip(loaded, table.masks[stream], FORCED))
 
 
 def taus88(state):
@@ -44,6 +53,24 @@ def taus88(state):
     s2 = (((s2 & 0xFFFF_FFF8) << 4) & WORD) ^ ((((s2 << 2) & WORD) ^ s2) >> 25)
     s3 = (((s3 & 0xFFFF_FFF0) << 17) & WORD) ^ ((((s3 << 3) & WORD) ^ s3) >> 11)
     return s1, s2, s3
+
+
+class Streams:
+    """Uniforms of every stream after one seed load, stepped forward only."""
+
+    def __init__(self, table, samples, seed):
+        words = [seeded(table, stream, seed) for stream in range(samples)]
+        self.state = tuple(np.array(column, dtype=np.uint64) for column in zip(*words))
+        self.steps = 0
+
+    def uniforms(self, index):
+        if index < self.steps:
+            raise ValueError(f"gng_model: uniform {index} asked after uniform {self.steps}")
+        while self.steps < index:
+            self.state = taus88(self.state)
+            self.steps += 1
+        s1, s2, s3 = self.state
+        return [int(value) for value in s1 ^ s2 ^ s3]
 
 
 def magnitude(table, address):

@@ -10,6 +10,8 @@ import numpy as np
 from scipy import stats
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import gng_model  # noqa: E402
 
 SUB_W = 2
 OFFSET_W = 11
@@ -24,6 +26,15 @@ KS_P_MIN = 0.01
 VARIANCE_TOLERANCE = 0.01
 TAIL_SIGMA = 6.0
 STREAM_CORRELATION_MAX = 0.05
+
+# taus88 components as (k, q, s) of L'Ecuyer's recurrence
+COMPONENTS = ((31, 13, 12), (29, 2, 4), (28, 3, 17))
+FORCED = (0x8000_0000, 0x4000_0000, 0x2000_0000)
+
+# GNU Scientific Library, rng/test.c: gsl_rng_taus seeded with 1 returns this on its 10,000th call
+GSL_TAUS_SEED = 1
+GSL_TAUS_CALLS = 10_000
+GSL_TAUS_VALUE = 2_733_957_125
 
 failures = []
 
@@ -85,6 +96,69 @@ def group_ends():
         else:
             ends.append((1 << mant_w) + np.arange(1 << mant_w, dtype=np.int64))
     return np.unique(np.concatenate([np.atleast_1d(e) for e in ends]))
+
+
+def tausworthe(words):
+    """One step of every component, from the recurrence with each component's own k, q and s."""
+    result = []
+    for word, (k, q, s) in zip(words, COMPONENTS):
+        keep = np.uint32((0xFFFF_FFFF << (32 - k)) & 0xFFFF_FFFF)
+        feedback = ((word << np.uint32(q)) ^ word) >> np.uint32(k - s)
+        result.append(((word & keep) << np.uint32(s)) ^ feedback)
+    return result
+
+
+def reference_uniforms(masks, seed, count):
+    """Uniforms 1 to count of the given streams, with the seed load written out from its definition."""
+    rotated = ((seed << 1) | (seed >> 31)) & 0xFFFF_FFFF
+    words = [np.array([(value ^ mask[component]) | FORCED[component] for mask in masks], dtype=np.uint32)
+             for component, value in enumerate((rotated, seed, seed))]
+    rows = []
+    for _ in range(count):
+        words = tausworthe(words)
+        rows.append(words[0] ^ words[1] ^ words[2])
+    return np.array(rows)
+
+
+def test_model():
+    state = []
+    value = GSL_TAUS_SEED
+    for _ in range(3):
+        value = (69069 * value) & 0xFFFF_FFFF
+        state.append(np.array([value], dtype=np.uint32))
+    for _ in range(6):
+        state = tausworthe(state)
+    for _ in range(GSL_TAUS_CALLS):
+        state = tausworthe(state)
+    got = int((state[0] ^ state[1] ^ state[2])[0])
+    check(got == GSL_TAUS_VALUE, f"reference taus88 gives {got} on call {GSL_TAUS_CALLS} from GSL seed "
+          f"{GSL_TAUS_SEED} (expected {GSL_TAUS_VALUE})")
+
+    table = gng_model.Table()
+    rng = np.random.default_rng(11)
+    seeds = [0, 1, 0xFFFF_FFFF, 0x8000_0000, CAPTURE_SEED] + [int(x) for x in rng.integers(0, 1 << 32, 3)]
+    streams = [0, 1, 37, SAMPLES - 1]
+    count = 200
+    for seed in seeds:
+        expected = reference_uniforms([table.masks[stream] for stream in streams], seed, count)
+        model = gng_model.Gng(LANES, table)
+        model.load(seed)
+        got = np.array([[model.uniform(stream, k) for stream in streams] for k in range(1, count + 1)])
+        check(np.array_equal(got, expected.astype(np.int64)),
+              f"model uniforms 1 to {count} of streams {streams} at seed {seed:#010x} match the reference")
+
+    first = 3
+    collisions = []
+    for seed in seeds:
+        for bit in range(32):
+            base = gng_model.Streams(table, SAMPLES, seed)
+            flipped = gng_model.Streams(table, SAMPLES, seed ^ (1 << bit))
+            same = np.ones(SAMPLES, dtype=bool)
+            for k in range(1, first + 1):
+                same &= np.array(base.uniforms(k)) == np.array(flipped.uniforms(k))
+            collisions += [(seed, bit, int(stream)) for stream in np.flatnonzero(same)]
+    check(not collisions, f"seeds one bit apart give different uniforms 1 to {first} in each of the {SAMPLES} "
+          f"streams ({len(seeds)} seeds, 32 bits), collisions {collisions[:4]}")
 
 
 def test_regenerate():
@@ -188,6 +262,7 @@ def main():
         sys.exit(f"test_gng: no simulator at {sim}")
     work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
+    test_model()
     test_regenerate()
     test_table(sim, work)
     test_statistics(sim, work)
