@@ -6,17 +6,25 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import bist_model as bm  # noqa: E402
 import check_trace as ct  # noqa: E402
+import gng_model  # noqa: E402
 import pfc_model as pm  # noqa: E402
 
 # Probe lines sort with the port lines of the same stream
 ct.ORDER.update({"TXI": ct.ORDER["INFO"], "TXC": ct.ORDER["CODED"], "RXL": ct.ORDER["LLR"]})
 
-# Sample variance of the loopback noise against KSIGMA, as a wiring check
+# Sample variance of the loopback noise against KSIGMA, as a wiring check on
+# runs long enough for it
 NOISE_TOLERANCE = 0.05
+NOISE_MIN_SAMPLES = 4096
 
 # A read or write takes effect one edge before its handshake is traced, and a
 # settled value must hold over this many edges before it.
 WINDOW = 6
+
+# The specification names no edge for the seed load of a BIST_CTRL or
+# BIST_GNG_SEED write. We take the edge after the one at which the write takes
+# effect, and every looped beat checks the samples that follow from it.
+GNG_LOAD_DELAY = 1
 
 
 class BistChecker(ct.Checker):
@@ -32,6 +40,19 @@ class BistChecker(ct.Checker):
         self.counts = {"TXI": 0, "TXC": 0, "RXL": 0, "ignored": 0, "snapshot reads": 0, "noisy": 0}
         self.noise = {"count": 0, "sum": 0, "squares": 0}
         self.final = None
+        self.gng_table = gng_model.Table()
+        self.gng = None  # (edge of the seed load, streams)
+        self.noise_changed = -WINDOW - 1
+        self.scales = [(-1, 0)]  # (edge, KSIGMA) from which each value holds
+        self.snapshot_reads = {}
+        self.differ = self.read_differ()
+
+    def read_differ(self):
+        """Registers whose snapshot reads must all differ, from the scenario's own list."""
+        path = os.path.join(self.folder, "differ")
+        if not os.path.exists(path):
+            return []
+        return [int(word, 16) for word in open(path).read().split()]
 
     def enabled(self, bit):
         return bool(self.config[bm.BIST_CTRL] & bit)
@@ -61,6 +82,10 @@ class BistChecker(ct.Checker):
             self.statistics.clear(cycle - 1)
             return
         self.config[addr] = data & bm.CONFIG_MASK[addr]
+        if addr in (bm.BIST_CTRL, bm.BIST_GNG_SEED):
+            self.seed_load(cycle - 1 + GNG_LOAD_DELAY)
+        if addr == bm.BIST_LB_KSIGMA:
+            self.scales.append((cycle - 1, self.config[addr]))
         if addr == bm.BIST_CTRL and not data & bm.CHK_EN:
             self.prbs.close()
             self.prbs_changed = cycle
@@ -78,6 +103,9 @@ class BistChecker(ct.Checker):
                 self.fail(cycle, what + " response", pm.OKAY, resp)
             if cycle - self.prbs_changed > WINDOW and data & 1 != int(self.prbs.open):
                 self.fail(cycle, what + " CHK_IN_FRAME", int(self.prbs.open), data & 1)
+            noise_valid = self.enabled(bm.NOISE_EN) and self.gng is not None
+            if cycle - self.noise_changed > WINDOW + gng_model.FILL and data >> 1 & 1 != int(noise_valid):
+                self.fail(cycle, what + " NOISE_VALID", int(noise_valid), data >> 1 & 1)
             if data & ~3:
                 self.fail(cycle, what + " unused bits", 0, f"{data:08x}")
             return
@@ -88,6 +116,7 @@ class BistChecker(ct.Checker):
                 values = "/".join(sorted({f"{snap[addr]:08x}" for snap in self.snapshots}))
                 self.fail(cycle, what + " (snapshot)", f"{values}/{pm.OKAY}", f"{data:08x}/{resp}")
             self.snapshots = matching
+            self.snapshot_reads.setdefault(addr, []).append(data)
             return
         else:
             expected = (0, pm.SLVERR)
@@ -111,6 +140,30 @@ class BistChecker(ct.Checker):
             self.statistics = bm.Statistics(self.cfg.lanes)
             self.snapshots = [self.statistics.at(-1)]
             self.looped = []
+            self.gng = None
+            self.noise_changed = cycle
+            self.scales = [(cycle, 0)]
+
+    # noise
+    def seed_load(self, edge):
+        """An accepted write to BIST_CTRL or BIST_GNG_SEED restarts the generator from the written seed."""
+        seed = self.config[bm.BIST_GNG_SEED]
+        self.gng = (edge, gng_model.Streams(self.gng_table, 2 * self.cfg.lanes, seed))
+        self.noise_changed = edge
+
+    def model_noise(self, edge):
+        """Valid flag and samples of the noise register in the cycle before this edge."""
+        if not self.enabled(bm.NOISE_EN):
+            return False, None
+        if self.gng is None:
+            self.fail(edge, "noise samples", "a seed load by a BIST_CTRL or BIST_GNG_SEED write", "none since reset")
+        load, streams = self.gng
+        edges = edge - 1 - load
+        if edges < gng_model.FILL:
+            return False, None
+        scale = [value for start, value in self.scales if start <= edge - 3][-1]
+        uniforms = streams.uniforms(edges - (gng_model.FILL - 1))
+        return True, [gng_model.sample(self.gng_table, uniform, scale) for uniform in uniforms]
 
     # streams
     def take(self, cycle, stream, tdata):
@@ -154,9 +207,16 @@ class BistChecker(ct.Checker):
         self.take(cycle, "coded", tdata)
         if not self.enabled(bm.LB_EN):
             return
-        samples = None
-        if self.enabled(bm.NOISE_EN) and noise_valid:
-            samples = bm.noise_samples(noise, self.cfg.lanes)
+        valid, samples = self.model_noise(cycle)
+        if self.enabled(bm.NOISE_EN):
+            probed = bm.noise_samples(noise, self.cfg.lanes) if noise_valid else None
+            if (bool(noise_valid), probed) != (valid, samples):
+                index = next((j for j in range(2 * self.cfg.lanes) if probed and samples and
+                              probed[j] != samples[j]), None)
+                detail = f" (first differing sample {index})" if index is not None else ""
+                self.fail(cycle, f"u_bist.noise of a looped beat from seed {self.config[bm.BIST_GNG_SEED]:08x}"
+                          + detail, f"{int(valid)} {samples}", f"{noise_valid} {probed}")
+        if samples is not None:
             self.counts["noisy"] += 1
             self.noise["count"] += len(samples)
             self.noise["sum"] += sum(samples)
@@ -245,6 +305,11 @@ class BistChecker(ct.Checker):
         if self.looped and not self.regs.ctrl & 3:
             due, llrs, user, _ = self.looped[0]
             self.fail(due, "loopback LLR beat", f"RXL {llrs:x} {user:x}", "end of trace")
+        for address in self.differ:
+            values = self.snapshot_reads.get(address, [])
+            if len(values) < 2 or len(set(values)) != len(values):
+                self.fail(0, f"snapshot reads of {address:03x} in this scenario", "at least two, all different",
+                          " ".join(f"{value:08x}" for value in values) or "none")
         if self.counts["TXI"] == 0 or self.counts["RXL"] == 0:
             self.fail(0, "probe lines in the trace", "TXI and RXL lines (+BIST_TRACE=1)", "none")
         if self.final is None or self.counts["snapshot reads"] < len(bm.SNAPSHOT):
@@ -260,6 +325,8 @@ class BistChecker(ct.Checker):
         if self.counts["noisy"] < 0.99 * self.counts["TXC"]:
             self.fail(0, "looped beats with valid noise", f"at least 99% of {self.counts['TXC']}", self.counts["noisy"])
         count = self.noise["count"]
+        if count < NOISE_MIN_SAMPLES:
+            return
         mean = self.noise["sum"] / count
         deviation = (self.noise["squares"] / count - mean * mean) ** 0.5
         target = self.config[bm.BIST_LB_KSIGMA] / 16
@@ -280,8 +347,9 @@ class BistChecker(ct.Checker):
                 f"{self.prbs.closing_beats} closing beats skipped; {self.counts['ignored']} ignored LLR beats; "
                 f"{self.counts['noisy']} beats with noise"
                 + (f" (deviation {self.stats['noise_deviation']:.3f} of KSIGMA); " if "noise_deviation" in self.stats else "; ")
-                + 
-                f"{sum(self.chains_by_rate)} chains with zero syndrome at the encoder probe; "
+                + "".join(f"reads of {address:03x} " + " ".join(f"{value:08x}" for value in
+                          self.snapshot_reads.get(address, [])) + "; " for address in self.differ)
+                + f"{sum(self.chains_by_rate)} chains with zero syndrome at the encoder probe; "
                 f"CRC info {final[bm.BIST_CRC_INFO]:08x} coded {final[bm.BIST_CRC_CODED]:08x} "
                 f"LLR {final[bm.BIST_CRC_LLR]:08x} dec {final[bm.BIST_CRC_DEC]:08x}")
 
