@@ -990,7 +990,8 @@ one configuration from its first step to its last. BIST_CLEAR and reads are
 allowed at any time.
 
 Every accepted write to BIST_CTRL or BIST_GNG_SEED restarts the noise
-generator from BIST_GNG_SEED (the generator's own seed load).
+generator from BIST_GNG_SEED (the generator's own seed load). The seed is
+loaded at the edge after the one at which the write takes effect.
 
 What each mode does at the ports:
 
