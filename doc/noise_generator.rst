@@ -258,6 +258,8 @@ high. It fails when SciPy, the simulator or a capture is missing. Its
 checks are:
 
 - the committed table and vectors match their generators
+- the model's uniforms match a separate taus88 written from L'Ecuyer's
+  recurrences, and every single-bit change of a seed changes every stream
 - the inverse-CDF core is driven with both ends of every run of addresses
   that share a segment and offset (294,912 addresses), and every segment is
   within 1 LSB of ``norm.ppf`` at each of them
@@ -280,10 +282,10 @@ Check                                  Result
 =====================================  ===================================
 Worst segment error                    0.965 LSB (limit 1)
 Largest magnitude, address 0           6.338 sigma
-Largest captured sample (4 x 10^6)     4.750 sigma
-Variance error at 0.75, 2, 8.5 and 40  +0.002%, +0.054%, -0.096%, +0.049%
-KS test at 2 (10^6 samples)            D = 0.000538, p = 0.93
-Largest stream or lag-1 correlation    0.027
+Largest captured sample (4 x 10^6)     4.833 sigma
+Variance error at 0.75, 2, 8.5 and 40  +0.125%, +0.178%, +0.028%, +0.174%
+KS test at 2 (10^6 samples)            D = 0.000887, p = 0.41
+Largest stream or lag-1 correlation    0.032
 =====================================  ===================================
 
 Cells are ASAP7 standard cells after synthesis of ``pfc_syn_gng``, which

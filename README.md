@@ -139,9 +139,9 @@ Layout, has the setup and every run.
 | Encoder latency | at most 8 cycles, fixed | 5 cycles per full beat, 6 per partial beat | `make test` (every coded beat of the encoder scenarios) |
 | Throughput | one step per cycle in both directions, only tails idle | one step per cycle in both directions, also across chain boundaries at full line rate and for back-to-back one-step frames; a lost descriptor can hold the next frame back by one slot, which its wait field carries | `make test` (throughput checks of the trace checker, scenarios `full_rate`, `small_full_rate`, `dec_one_step`, `small_dec_one_step`) |
 | Fixed point against floating point, rate 1/2, BER 1e-4 | within 0.3 dB | 0.01 dB (3.00 against 2.99 dB Eb/N0, 2,048-step frames, 12 processors), measured on the reference model, which the RTL matches bit for bit | `python3 dv/model/accuracy.py` (full run, not repeated this round); `make test` runs `--quick` |
-| Noise generator variance | within 1% of the programmed value | +0.002%, +0.054%, -0.096% and +0.049% at K*sigma 0.75, 2, 8.5 and 40 (10^6 samples each) | `make test` (`dv/tests/test_gng.py` on RTL samples) |
+| Noise generator variance | within 1% of the programmed value | +0.125%, +0.178%, +0.028% and +0.174% at K*sigma 0.75, 2, 8.5 and 40 (10^6 samples each) | `make test` (`dv/tests/test_gng.py` on RTL samples) |
 | Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.965 LSB | `make test` (`dv/tests/test_gng.py`) |
-| Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.934 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
+| Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.41 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
@@ -238,7 +238,7 @@ These are open today. Each stays listed until it is fixed.
   reset, so the noise level cannot change during a run.
 - The noise generator's taus88 streams are linear, so the XOR of two
   streams is the same sequence for every seed. No correlation is measured
-  (at most 0.027), but the streams are not independent in a stronger sense.
+  (at most 0.032), but the streams are not independent in a stronger sense.
 - After a broken chain, masked edges count as erasures for m_max steps, and
   at rates 3/4 and 4/5 this leaves those steps uncorrected.
 - A dropped pre-store write leaves its word stale, so the decisions that
