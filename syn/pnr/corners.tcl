@@ -11,7 +11,9 @@ proc worst_slack {args} {
   if {$path eq ""} {
     return "no path"
   }
-  return "slack [format %.1f [get_property $path slack]]"
+  # Rounded down, so that a slack just below zero never prints as -0.0
+  set slack [expr {floor([get_property $path slack] * 10.0) / 10.0}]
+  return "slack [format %.1f $slack]"
 }
 
 foreach corner {WC BC} {

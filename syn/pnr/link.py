@@ -225,7 +225,7 @@ foreach {{link through}} {{link0 u_proc0/in_link* link1 u_proc1/in_link*}} {{
     if {{$path eq ""}} {{
       puts "LINK $link $corner {check} no path"
     }} else {{
-      puts "LINK $link $corner {check} slack [format %.1f [get_property $path slack]]"
+      puts "LINK $link $corner {check} slack [format %.1f [expr {{floor([get_property $path slack] * 10.0) / 10.0}}]]"
     }}
   }}
   report_checks -through [get_pins $through] -path_delay {delay} -corner {corner} -format full_clock_expanded -fields {{cap slew fanout}} -digits 1
