@@ -220,7 +220,7 @@ formal-deep:
 # Queue proofs: each task of dv/formal/pfc_queues.sby in its own directory,
 # JOBS at a time. A task listed in dv/tests/known_issues.txt as
 # formal:<task> is reported and does not fail the target.
-QUEUE_TASKS := desc_q desc_q_entry cmpl_q_enc cmpl_q_enc_record cmpl_q_dec cmpl_q_dec_record cmpl_q_race
+QUEUE_TASKS := desc_q desc_q_entry desc_q_mod cmpl_q_enc cmpl_q_enc_record cmpl_q_dec cmpl_q_dec_record cmpl_q_race
 
 formal-queues:
 	@mkdir -p $(BUILD)/formal

@@ -47,7 +47,7 @@ make lint test coverage-report elab formal mutants
 | `test` | unit testbenches (`tb_pfc_rmrx` on seeds 1 to 64), the Python checks of the tables, the reference model, the test-path model and the noise generator (SciPy on samples captured from RTL simulation), and the top-level tests (register, table and length-limit tests in SystemVerilog, scenarios checked bit for bit by the reference model on the simulation trace, and a concurrent check of every decoded beat's latency). Every simulation is built once, with line and branch coverage |
 | `coverage-report` | line and branch coverage of `rtl/` from the runs of `make test`, with the exclusions of `dv/coverage/exclusions.txt`, and the cover points of the test plan; fails below 90%, on a missed cover point, a missing or unparsed coverage file or an exclusion that matches nothing |
 | `elab` | Yosys `read_slang` of both builds, with no latch, combinational loop, undriven or multiply driven net; cone checks that the encoder-path stream outputs and the AXI4-Lite responses come straight from flops and that no tag or length bit of the descriptor head reaches `dec_head_bind` or `dec_head_lost` in the same cycle |
-| `formal` | SymbiYosys: no pre-store or post-store bank gets two accesses in a cycle, from the controller into processor 0 (abc pdr, unbounded) and for one processor under the controller's guarantee on its input word (k-induction, unbounded), which covers the chain by induction; the descriptor and completion queues lose, duplicate and reorder nothing (unbounded at depth 4 for the counts and at depth 2 for the tracked entries, and a bounded check of depth 8 for a completion that meets a soft reset) |
+| `formal` | SymbiYosys: no pre-store or post-store bank gets two accesses in a cycle, from the controller into processor 0 (abc pdr, unbounded) and for one processor under the controller's guarantee on its input word (k-induction, unbounded), which covers the chain by induction; the descriptor and completion queues lose, duplicate and reorder nothing (unbounded at depth 4 for the counts and at depth 2 for the tracked entries, a bounded check of depth 16 for the length remainders that the descriptor queue shows, and a bounded check of depth 8 for a completion that meets a soft reset) |
 | `mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; survivors must be proved equivalent (`dv/mutants/equivalent.tsv`, by eqy, by a footprint tie check and eqy for the tile choice of a RAM wrapper, or by a proof from reset with sby or abc dprove for a changed reset value, some of them in the module that instantiates the mutated one) or waived with a reason (`dv/mutants/waivers.tsv`, at most two) |
 
 Tests run on fixed seeds with assertions on and random initial state
@@ -143,7 +143,7 @@ Layout, has the setup and every run.
 | Inverse-CDF segments against SciPy `norm.ppf` | within 1 LSB | worst 0.965 LSB | `make test` (`dv/tests/test_gng.py`) |
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.41 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
-| Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); a completion meeting a soft reset bounded to depth 8 | `make formal` |
+| Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); the remainders shown with a descriptor bounded to depth 16 at depth 2; a completion meeting a soft reset bounded to depth 8 | `make formal` |
 | Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
 | Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows on the final RTL: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. Every proof passed in `make mutant-proofs` except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min) | `make mutants` (in the CI run), `make mutant-proofs` |
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 and branches 972 of 972 (100%) on the final RTL, over 201 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
@@ -246,7 +246,9 @@ These are open today. Each stays listed until it is fixed.
 - The bank proofs run at lanes 1 and m_max 16 only, and the guarantee does
   not cover pre-store bank indices at or above the bank count. The queue
   proofs compare a few bits of each length, tag and count, and leave the
-  length remainder and period count to the random run.
+  period count to the random run. The length remainder is checked only in a
+  bounded run of depth 16, because the unbounded run did not finish in 15
+  minutes.
 - tb_pfc_bist raises the noise generator's seed load between two clock
   edges and drops it before the next, so that bench never loads a seed
   into a running generator. The top-level loopback scenarios do, through
