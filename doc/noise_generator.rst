@@ -56,15 +56,18 @@ The three words of stream i are loaded from the one seed as
 
 where rotl(seed, 1) rotates the 32-bit seed left by one bit and the masks are
 random 32-bit constants of the generated package (64 streams). The forced bit
-keeps every component above its forbidden range (below 2, 8 and 16). A step
-keeps bits 31:1 of s1, 31:3 of s2 and 31:4 of s3, and the rotation carries
-seed bit 0 into a kept bit of s1. Seed bits 29:0 then reach kept bits of s1,
-bit 31 of s2 and bit 30 of s3, so no two seeds give the same streams. Each
-stream starts at an unrelated point of
-the period, and the SciPy test checks that no correlation between two
-streams reaches 0.05. The
-states have no reset. Instead the first clock edge after a reset loads seed
-0, so that no state flip-flop needs a set or reset pin.
+keeps every component above its forbidden range (below 2, 8 and 16).
+
+A step reads only bits 31:1 of s1, 31:3 of s2 and 31:4 of s3, and it maps
+these 88 bits one to one. A seed bit that reaches none of them is lost after
+the first step. The rotation moves seed bits 29:0 to bits 30:1 of s1, seed
+bit 30 reaches bit 30 of s3 and seed bit 31 reaches bit 31 of s2, so no two
+seeds give the same streams. Each stream starts at an unrelated point of the
+period, and the SciPy test checks that no correlation between two streams
+reaches 0.05.
+
+The states have no reset. Instead the first clock edge after a reset loads
+seed 0, so that no state flip-flop needs a set or reset pin.
 
 We drop the uniform of the seeded state itself, because it is a plain
 function of the seed. Sample k of a stream (k = 1, 2, ...) uses the uniform
@@ -255,6 +258,8 @@ high. It fails when SciPy, the simulator or a capture is missing. Its
 checks are:
 
 - the committed table and vectors match their generators
+- the model's uniforms match a separate taus88 written from L'Ecuyer's
+  recurrences, and every single-bit change of a seed changes every stream
 - the inverse-CDF core is driven with both ends of every run of addresses
   that share a segment and offset (294,912 addresses), and every segment is
   within 1 LSB of ``norm.ppf`` at each of them
@@ -277,10 +282,10 @@ Check                                  Result
 =====================================  ===================================
 Worst segment error                    0.965 LSB (limit 1)
 Largest magnitude, address 0           6.338 sigma
-Largest captured sample (4 x 10^6)     4.750 sigma
-Variance error at 0.75, 2, 8.5 and 40  +0.002%, +0.054%, -0.096%, +0.049%
-KS test at 2 (10^6 samples)            D = 0.000538, p = 0.93
-Largest stream or lag-1 correlation    0.027
+Largest captured sample (4 x 10^6)     4.833 sigma
+Variance error at 0.75, 2, 8.5 and 40  +0.125%, +0.178%, +0.028%, +0.174%
+KS test at 2 (10^6 samples)            D = 0.000887, p = 0.41
+Largest stream or lag-1 correlation    0.032
 =====================================  ===================================
 
 Cells are ASAP7 standard cells after synthesis of ``pfc_syn_gng``, which
