@@ -196,13 +196,17 @@ module tb_pfc_gate_scenario;
   // TRACE WRITER
   logic rst_seen;
   logic irq_seen;
-  logic [15:0] aw_queue[$];
-  logic [31:0] w_queue[$];
-  logic [15:0] ar_queue[$];
+  logic [63:0] aw_queue[$];  // handshake cycle and address
+  logic [63:0] w_queue[$];  // handshake cycle and data
+  logic [63:0] ar_queue[$];
+  longint b_seen;  // first cycle in which the waiting response was seen, -1 when none waits
+  longint r_seen;
 
   initial begin
     rst_seen = 1'b1;
     irq_seen = 1'b0;
+    b_seen   = -1;
+    r_seen   = -1;
   end
 
   always @(posedge clk) begin
@@ -222,19 +226,48 @@ module tb_pfc_gate_scenario;
       trace($sformatf("DEC %0h %0h %0h", m_dec_tdata, m_dec_tuser, m_dec_tlast));
     if (m_dec_tvalid && !m_dec_tready) trace("DSTALL");
 
+    // Each access carries the edges of its handshakes and the edge at which
+    // its response was first asserted, as in the RTL testbench's trace.
     if (!rst_n) begin
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
+      b_seen = -1;
+      r_seen = -1;
     end else begin
-      if (s_axil_awvalid && s_axil_awready) aw_queue.push_back(s_axil_awaddr);
-      if (s_axil_wvalid && s_axil_wready) w_queue.push_back(s_axil_wdata);
-      if (s_axil_arvalid && s_axil_arready) ar_queue.push_back(s_axil_araddr);
-      if (s_axil_bvalid && s_axil_bready && aw_queue.size() != 0 && w_queue.size() != 0)
-        trace($sformatf("AXW %0h %0h %0h", aw_queue.pop_front(), w_queue.pop_front(), s_axil_bresp
+      logic [63:0] address;
+      logic [63:0] data;
+      if (s_axil_awvalid && s_axil_awready) aw_queue.push_back({cycle[47:0], s_axil_awaddr});
+      if (s_axil_wvalid && s_axil_wready) w_queue.push_back({cycle[31:0], s_axil_wdata});
+      if (s_axil_arvalid && s_axil_arready) ar_queue.push_back({cycle[47:0], s_axil_araddr});
+      if (s_axil_bvalid && b_seen < 0) b_seen = longint'(cycle);
+      if (s_axil_rvalid && r_seen < 0) r_seen = longint'(cycle);
+      if (s_axil_bvalid && s_axil_bready && aw_queue.size() != 0 && w_queue.size() != 0) begin
+        address = aw_queue.pop_front();
+        data = w_queue.pop_front();
+        trace($sformatf(
+              "AXW %0h %0h %0h %0h %0h %0h",
+              address[15:0],
+              data[31:0],
+              s_axil_bresp,
+              address[63:16],
+              data[63:32],
+              b_seen - 1
               ));
-      if (s_axil_rvalid && s_axil_rready && ar_queue.size() != 0)
-        trace($sformatf("AXR %0h %0h %0h", ar_queue.pop_front(), s_axil_rdata, s_axil_rresp));
+        b_seen = -1;
+      end
+      if (s_axil_rvalid && s_axil_rready && ar_queue.size() != 0) begin
+        address = ar_queue.pop_front();
+        trace($sformatf(
+              "AXR %0h %0h %0h %0h %0h",
+              address[15:0],
+              s_axil_rdata,
+              s_axil_rresp,
+              address[63:16],
+              r_seen - 1
+              ));
+        r_seen = -1;
+      end
     end
   end
 
