@@ -144,23 +144,23 @@ Layout, has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.41 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); the remainders shown with a descriptor bounded to depth 16 at depth 2; a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 116 of 116 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI and on seeds 2 to 160 once outside CI (a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows on the final RTL: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. Every proof passed in `make mutant-proofs` except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min) | `make mutants` (in the CI run), `make mutant-proofs` |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 661 of 661 and branches 972 of 972 (100%) on the final RTL, over 201 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
-| Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 105 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 26 min 18 s for one whole `bash .ci/run` on a clean clone of 44eb798 with an empty HOME and 8 cores, with no other job on the machine, and 25 min 24 s for a second whole run on 889aba6; later commits change only documents | `bash .ci/run` |
+| Top-level tests | all pass | 127 of 127 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI, and on seeds 2 to 160 once outside CI on the release RTL, whose LLR input is unchanged (a loop over the seeds of the unit bench's build) | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows on the final RTL: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. Every proof passed in `make mutant-proofs` on the release RTL except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min). Of the proved rows, only M57 lies in a file changed since, and its proof passed again on the final RTL | `make mutants` (in the CI run), `make mutant-proofs` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 660 of 660 and branches 972 of 972 (100%) on the final RTL, over 212 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 116 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| CI run time | about half an hour | 28 min 2 s for one whole `bash .ci/run` on a clean clone of 97048aa with an empty HOME and 8 cores, beside one place-and-route run; later commits change only documents | `bash .ci/run` |
 | Random regression | all pass | seeds 1 to 600 pass on the final RTL with the final model and checker (seeds 1 to 160 in 5 min 12 s with `JOBS=3`, builds included, and 161 to 600 in 5 min 3 s with `JOBS=7` on those builds). The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets. Seeds 201 to 700 of the earlier generator passed on the same RTL with the earlier checker | `make regress SEEDS=600 JOBS=7 BUILD_PARALLEL=1` (run as two ranges through `dv/scripts/run_top.py --regress`) |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL with the final model and checker, in 2 min 48 s with `JOBS=5 BUILD_PARALLEL=2` on a clean clone | `make sweep JOBS=5 BUILD_PARALLEL=2` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,652.8 ps after synthesis at the default configuration on the final RTL (121,156 cells and 216 macros, 5 min 47 s); +1,773 ps at the layout configuration without the read holds at 629a6f4 | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,029 cells and 10 macros on the final RTL; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.8 ps and 29,821 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
-| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis on the final RTL, 2,109,725 standard cells and 2,680 macros, `pfc_rmrx` 37,860 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 41 min 46 s with a 5.6 GB peak at low priority beside the CI run (18 min 27 s at 0cff33a, one term of `pfc_rmrx_buf` earlier, on a quieter machine); the worst path into each unit, from the run at 0cff33a, is in `doc/synthesis.rst` | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
-| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +622.4 ps after synthesis on the final RTL, 141,786 standard cells and 146 macros, `pfc_rmrx` 28,648 of them; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`; synthesis 6 min 42 s beside the CI run | `make synth-layout` |
+| Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis on the release RTL (bb5d863), 2,109,725 standard cells and 2,680 macros, `pfc_rmrx` 37,860 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 41 min 46 s with a 5.6 GB peak at low priority beside the CI run (18 min 27 s at 0cff33a, one term of `pfc_rmrx_buf` earlier, on a quieter machine); the worst path into each unit, from the run at 0cff33a, is in `doc/synthesis.rst`. Not run again on the final RTL, whose descriptor queue and noise seed load differ from the release (the layout build below is of the final RTL) | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
+| Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +622.4 ps after synthesis on the final RTL, 142,208 standard cells and 146 macros, `pfc_rmrx` 28,648 of them; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`; synthesis 4 min 43 s beside layout runs | `make synth-layout` |
 | Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 (21329f7) and `pfc_rmrx` 27,293 (release RTL); the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 (fa27f58, RTL unchanged since); the whole `pfc_dec_core` was 36,304 at e077faa | `make pnr PNR_STEP=synth` |
 | Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eleven blocks of `make pnr` routed with every net routed, no DRC violation and positive slack at both corners, each on the release RTL or on a commit whose RTL of the block the release keeps: `pfc_rmrx` (+1,313.2 ps WC setup, +66.6 ps BC hold, 27,293 cells, 3,911 um2, 2 h 14 min, 10.3 GB), `pfc_sched` (+1,034.3 ps, 2 h 1 min, 8.1 GB), `pfc_rmtx` and `pfc_time` on 5312e72; `pfc_dproc` (+1,409.1 ps, 12.6 GB) and `pfc_dec_head` on fa27f58; `pfc_bist` (+1,007.1 ps, the worst WC setup) on 21329f7; `pfc_enc` (+10.5 ps WC hold, the worst hold), `pfc_dout` and `pfc_regs` on 378a330; `pfc_tbl` on bbe56f4. The processor links across the two routed decoder-core blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold). The whole `pfc_dec_core` failed three times (see known issues) | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
-| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (687 s); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
-| Gate-level scenario of the layout build | passes, checked by the model | on the netlist of the final RTL, `small_dec_active` passes (2,670 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 252 s) and so does `small_dec_nodesc_open`, a decoder soft reset right behind LLR beats with no descriptor (20,375 cycles, 21 LLR beats and 22 reads of the NO_DESC count checked by the model, 67 min beside two routing runs) | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
+| Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (125 s); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
+| Gate-level scenario of the layout build | passes, checked by the model | on the netlist of the final RTL, `small_dec_active` passes (2,664 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 217 s). `small_dec_nodesc_open`, a decoder soft reset right behind LLR beats with no descriptor, passed on the netlist of the release RTL (20,375 cycles, 21 LLR beats and 22 reads of the NO_DESC count checked by the model, 67 min) and was not run on the final netlist | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
 
 Synthesis figures are post-synthesis only, with an ideal clock and no wire
 parasitics; `doc/synthesis.rst` has every run. The slack of the long paths
@@ -208,7 +208,7 @@ These are open today. Each stays listed until it is fixed.
   the aim needs a cheaper shared uniform source or the scale folded into
   the loopback quantizer.
 - Below 8 cores the CI targets run one after another and take longer than
-  the 19 to 27 minutes measured on 8 cores.
+  the 19 to 28 minutes measured on 8 cores.
 - `make pnr` runs the eleven blocks of the layout build one at a time.
   Four of them were routed on the release RTL and the other seven earlier,
   on RTL of theirs that the release keeps, but before the last change of
