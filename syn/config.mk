@@ -50,6 +50,9 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
 # and global route take the same window from this copy.
 export PFC_LEGALIZE_ARGS = $(DETAIL_PLACEMENT_ARGS)
 export MACRO_PLACE_HALO = 2 2
+# Hold is repaired to 20 ps at CTS and global route, because detailed
+# routing can move a repaired macro input path below zero at BC.
+export HOLD_SLACK_MARGIN = 20
 
 # LAYOUT HOOKS
 # The false path on rst_n in the SDC is lifted at the start of CTS, once
