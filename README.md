@@ -149,8 +149,8 @@ Layout, has the setup and every run.
 | Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 660 of 660 and branches 972 of 972 (100%) on the final RTL, over 212 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
 | Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 116 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
 | CI run time | about half an hour | 28 min 2 s for one whole `bash .ci/run` on a clean clone of 97048aa with an empty HOME and 8 cores, beside one place-and-route run; later commits change only documents | `bash .ci/run` |
-| Random regression | all pass | seeds 1 to 600 pass on the final RTL with the final model and checker (seeds 1 to 160 in 5 min 12 s with `JOBS=3`, builds included, and 161 to 600 in 5 min 3 s with `JOBS=7` on those builds). The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets. Seeds 201 to 700 of the earlier generator passed on the same RTL with the earlier checker | `make regress SEEDS=600 JOBS=7 BUILD_PARALLEL=1` (run as two ranges through `dv/scripts/run_top.py --regress`) |
-| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL with the final model and checker, in 2 min 48 s with `JOBS=5 BUILD_PARALLEL=2` on a clean clone | `make sweep JOBS=5 BUILD_PARALLEL=2` |
+| Random regression | all pass | seeds 1 to 200 pass on the final RTL with the final model and checker, in 9 min 39 s with `JOBS=3` beside a layout run, builds included; seeds 1 to 600 passed on the release RTL with its checker. The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
+| Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL with the final model and checker, in 8 min 16 s with `JOBS=3 BUILD_PARALLEL=1` beside a layout run | `make sweep JOBS=3 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,652.8 ps after synthesis at the default configuration on the final RTL (121,156 cells and 216 macros, 5 min 47 s); +1,773 ps at the layout configuration without the read holds at 629a6f4 | `syn/synth.sh pfc_syn_dproc` |
 | Noise generator cells | at most 2,500 per sample | 3,232 per sample (25,857 for 8 samples), +1,328 ps | `syn/synth.sh pfc_syn_gng SYNTH_HIERARCHICAL=1` |
 | LLR input at 333 MHz, default configuration (32 lanes) | no negative slack | +280.3 ps WC setup and +18.2 ps BC hold, 39,029 cells and 10 macros on the final RTL; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`, and the decision reads the descriptor head only through compares registered a cycle ahead (-5.9 ps before that change) | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1` |
