@@ -594,27 +594,26 @@ flow repairs hold after the clock tree is built.
 Layout build by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-On the release RTL (5312e72), ``make synth-layout`` gives 141,786
-standard cells and 146 macros (30,979 um2) and meets 333 MHz at WC with
-+622.4 ps and no failing endpoint. The worst path runs from the window
-count of ``pfc_rmrx_buf`` to its finished-beat count. The hold slack at BC
-before clock tree synthesis is -2.3 ps, as in every earlier run. The flow's
-synthesis took 14 min 38 s beside two routing runs, with a 0.64 GB peak.
-At 0369167 the same target gave 139,309 cells and +905.3 ps, at e2455ac
-133,521 cells and +994.5 ps. By kept module below ``u_top`` on the release
-RTL:
+On the final RTL (97048aa), ``make synth-layout`` gives 142,208 standard
+cells and 146 macros and meets 333 MHz at WC with +622.4 ps and no failing
+endpoint. The worst path runs from the window count of ``pfc_rmrx_buf`` to
+its finished-beat count. The hold slack at BC before clock tree synthesis
+is -2.3 ps, as in every earlier run. The flow's synthesis took 4 min 43 s
+beside layout runs, with a 0.67 GB peak. On the release RTL (5312e72) the
+same target gave 141,786 cells and +622.4 ps. By kept module below
+``u_top`` on the final RTL:
 
 =====================  ===========  =======
 Unit                   Cells        Macros
 =====================  ===========  =======
 ``pfc_dproc`` 0        19,983       61
 ``pfc_dproc`` 1        20,463       61
-``pfc_gng``            23,711       0
+``pfc_gng``            23,867       0
 ``pfc_rmrx``           28,648       3
-``pfc_sched``          20,640       2
+``pfc_sched``          20,648       2
 ``pfc_tbl``            4,137        16
-glue in ``pfc_top``    24,204       3
-total                  141,786      146
+glue in ``pfc_top``    24,462       3
+total                  142,208      146
 =====================  ===========  =======
 
 Cells of ``make synth-layout`` at 2c2a0fb by kept module below ``u_top``.
@@ -645,16 +644,18 @@ run with the flow's default memory guard.
 Full build
 ~~~~~~~~~~
 
-The default build on the final RTL meets 333 MHz at WC after synthesis with
+The default build on the release RTL (bb5d863) meets 333 MHz at WC after synthesis with
 +142.9 ps and no failing endpoint, on the same worst path as the run at
 0cff33a below (window count to window of ``pfc_rmrx_buf``). It has
 2,109,725 standard cells and 2,680 macros, and the LLR input is 37,860 of
 them. Synthesis took 41 min 46 s with a 5.6 GB peak, at low priority on a
-machine that ran the CI targets at the same time.
+machine that ran the CI targets at the same time. The final RTL differs
+from it in the descriptor queue and the noise seed load and was not
+synthesized at this size.
 
 The default build at 0cff33a, the last run of ``make synth``, meets
 333 MHz at WC after synthesis with +142.9 ps and no failing endpoint. Its
-RTL is the final one except that the decoder head stages later became a
+RTL is the release one except that the decoder head stages later became a
 module of their own (``pfc_dec_head``) with the same logic, and one
 condition of ``pfc_rmrx_buf`` (the hold of a stale frame start behind a
 bound frame with no complete step) changed by one term. It has
@@ -1097,147 +1098,93 @@ the block's line.
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are standard cells after synthesis, with macros apart, from the
-synthesis step of each block's routed run. Every block is routed on the
-release RTL. ``pfc_rmrx``, ``pfc_sched``, ``pfc_rmtx`` and ``pfc_time`` were
-run on 5312e72, whose RTL is that of the release. The other blocks were run
-earlier on RTL of theirs that the release keeps unchanged: ``pfc_dproc`` and
-``pfc_dec_head`` on fa27f58, ``pfc_bist`` on 21329f7, ``pfc_enc``,
-``pfc_dout`` and ``pfc_regs`` on 378a330, and ``pfc_tbl`` on bbe56f4 (the
-RTL of 9695550, whose package differs from the release only in D_RX, which
-``pfc_tbl`` does not read). The flow scripts changed after some of those
-runs (the legalization window of ``syn/pnr/repair.tcl`` and
-``PFC_LEGALIZE_ARGS``), and those blocks were not run again with them. The
-``pfc_dec_core`` row is the third failed run of the whole core on e077faa.
-The routed figures are from ``make pnr BLOCK=<block>``, read by
-``make pnr-report``. Slack is the
-worst over every path of the block at each corner after route, with the
-parasitics extracted by the flow. Area is the design area of the final
-report, macros included. Run time is the sum of the flow steps, on a
-machine shared with other place-and-route runs, synthesis and simulation
-jobs (load average between 4 and 36 on 8 cores), and peak memory is that
-of the largest step (detailed routing).
+Every block is routed on the final RTL. ``pfc_time``, ``pfc_dec_head``,
+``pfc_rmtx``, ``pfc_enc``, ``pfc_dout``, ``pfc_regs`` and ``pfc_tbl`` were
+run on d3580de, ``pfc_bist`` on e2a829e, ``pfc_sched`` on 2bb43c0,
+``pfc_dproc`` on bbd1481, and ``pfc_rmrx`` on bbd1481 up to CTS and on
+b9c6b0d from global route. The RTL of each block is the
+same at its commit as in the final tree, apart from one comment of
+``pfc_rmrx_bind``. Cells are standard cells after synthesis, with macros
+apart, from the synthesis step of each block's routed run. The routed
+figures are from ``make pnr BLOCK=<block>``, read by ``make pnr-report``.
+Slack is the worst at each corner after route, with the parasitics
+extracted by the flow. The first table gives the data paths (path group
+``clk``) and the second the recovery and removal checks of ``rst_n``. The
+block is judged on the worst path of all groups at each corner, which is
+the lower of the two tables' figures. Area is the design area of the final
+report, macros included. Run time is the sum of the flow steps, with two
+layout runs and simulation jobs sharing 8 cores, and peak memory is that of
+the largest step (detailed routing). The runs before 76ed2d5 print slack
+rounded to the nearest 0.1 ps rather than down, and none of their figures
+is within 1 ps of zero.
 
-================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
-Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area     Util.  Run time  Peak mem
-================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
-``pfc_dec_core``  36,304  120     failed
-``pfc_dproc``     19,443  61      +1,409.1  +228.0   +1,995.1  +103.8   0    7,823    34%    76 min    12.6 GB
-``pfc_dec_head``  1,945   0       +2,350.5  +25.2    +2,385.7  +40.6    0    470      37%    7 min     2.2 GB
-``pfc_bist``      31,592  0       +1,007.1  +137.4   +1,759.2  +78.8    0    4,436    33%    79 min    10.7 GB
-``pfc_rmrx``      27,293  3       +1,313.2  +134.4   +1,927.7  +66.6    0    3,911    33%    134 min   10.3 GB
-``pfc_tbl``       4,111   16      +2,364.0  +52.7    +2,405.4  +35.3    0    2,977    32%    74 min    4.5 GB
-``pfc_sched``     20,396  2       +1,034.3  +85.3    +1,767.1  +46.2    0    3,398    33%    121 min   8.1 GB
-``pfc_enc``       2,628   0       +2,371.1  +10.5    +2,398.7  +29.4    0    368      33%    22 min    3.6 GB
-``pfc_rmtx``      1,051   0       +2,304.1  +20.2    +2,360.6  +43.6    0    163      34%    9 min     1.3 GB
-``pfc_dout``      5,446   1       +2,118.2  +31.9    +2,288.2  +26.6    0    1,122    33%    28 min    3.4 GB
-``pfc_time``      188     2       +2,365.6  +10.7    +2,396.6  +22.3    0    636      33%    5 min     1.5 GB
-``pfc_regs``      7,634   0       +1,929.0  +38.3    +2,195.6  +40.0    0    1,149    35%    29 min    4.2 GB
-================  ======  ======  ========  =======  ========  =======  ===  =======  =====  ========  ========
+================  ======  ======  ========  =======  ========  =======  ===  =====  =====  ========  ========
+Block             Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Area   Util.  Run time  Peak mem
+================  ======  ======  ========  =======  ========  =======  ===  =====  =====  ========  ========
+``pfc_dproc``     19,443  61      +1,384.6  +51.7    +1,959.2  +12.0    0    7,823  34%    46 min    13.7 GB
+``pfc_dec_head``  1,945   0       +1,643.1  +11.6    +1,728.8  +26.4    0    470    37%    4 min     2.1 GB
+``pfc_bist``      31,451  0       +614.1    +49.6    +1,410.7  +20.5    0    4,399  32%    47 min    11.0 GB
+``pfc_rmrx``      27,293  3       +276.4    +63.5    +1,104.8  +12.9    0    3,915  33%    27 min    11.9 GB
+``pfc_tbl``       4,111   16      +1,205.0  +58.2    +1,530.6  +33.9    0    2,977  32%    12 min    4.3 GB
+``pfc_sched``     20,156  2       +812.3    +62.0    +1,348.9  +15.1    0    3,390  34%    28 min    8.4 GB
+``pfc_enc``       2,628   0       +1,272.4  +9.6     +1,572.3  +30.9    0    368    33%    7 min     3.6 GB
+``pfc_rmtx``      1,051   0       +1,525.3  +4.3     +1,679.3  +33.9    0    163    34%    4 min     1.8 GB
+``pfc_dout``      5,446   1       +1,821.6  +34.9    +2,172.1  +10.2    0    1,122  33%    12 min    3.4 GB
+``pfc_time``      188     2       +1,674.1  +25.4    +2,067.0  +5.4     0    636    33%    2 min     1.8 GB
+``pfc_regs``      7,634   0       +1,075.4  +19.5    +1,451.0  +23.4    0    1,149  35%    15 min    4.0 GB
+================  ======  ======  ========  =======  ========  =======  ===  =====  =====  ========  ========
 
-Slack is in picoseconds and area in square micrometres. Every routed block has
-every net routed, and its placed macro count equals the synthesized one.
-In each, the worst setup and hold paths at WC are the recovery and
-removal checks from ``rst_n``, which confirms that the reset is timed
-after placement.
+================  ===========  ==========  ===========  ==========
+Block             WC recovery  WC removal  BC recovery  BC removal
+================  ===========  ==========  ===========  ==========
+``pfc_dproc``     +1,409.1     +228.0      +1,995.1     +103.8
+``pfc_dec_head``  +2,350.5     +25.2       +2,385.7     +40.6
+``pfc_bist``      +1,375.6     +117.2      +1,912.1     +63.2
+``pfc_rmrx``      +1,302.7     +141.4      +1,922.2     +69.8
+``pfc_tbl``       +2,364.0     +52.7       +2,405.4     +35.3
+``pfc_sched``     +1,693.8     +109.7      +2,074.0     +55.5
+``pfc_enc``       +2,371.1     +10.5       +2,398.7     +29.4
+``pfc_rmtx``      +2,304.1     +20.2       +2,360.6     +43.6
+``pfc_dout``      +2,118.2     +31.9       +2,288.2     +26.6
+``pfc_time``      +2,365.6     +10.7       +2,396.6     +22.3
+``pfc_regs``      +1,929.0     +38.3       +2,195.6     +40.0
+================  ===========  ==========  ===========  ==========
 
-``pfc_rmtx`` and ``pfc_time`` ran through in one pass each on the release
-RTL, beside the two larger runs below. CTS added 20 and 208 hold buffers.
-The worst hold endpoints of ``pfc_time`` are on the data pins of its two
-fakeregfile tiles.
+Slack is in picoseconds and area in square micrometres. Every routed block
+has every net routed, and its placed macro count equals the synthesized
+one. Every block is within the 55,000-cell limit.
 
-``pfc_tbl`` ran through in one pass. CTS added 670 hold buffers. Two
-end-of-line keep-out violations on M4, at the read-data pins of a
-fakeregfile_32x46 tile whose outputs run straight to block ports, stayed
-from the fifth router iteration to the fortieth and were cleared in the
-41st.
+``pfc_rmrx`` is the run of b9c6b0d, which repairs hold to a 20 ps margin
+(``HOLD_SLACK_MARGIN`` in ``config.mk``). It was resumed from the CTS result
+of the run on bbd1481, whose RTL and flow settings up to CTS are the same,
+and its run time counts each step once. Without the margin, detailed
+routing left the write-data pin of a fakeregfile tile in ``pfc_rmrx_store``
+at -4.1 ps hold at BC. The other blocks were routed before the margin was
+set. The detailed routing of ``pfc_dproc`` was held for 14 minutes to free
+memory for that run, and its run time includes the wait.
 
-``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` ran through in one pass each,
-one after another, on a machine that also ran four or five simulation
-builds (load average about 11 on 8 cores). CTS added 126, 410 and 255 hold
-buffers. As in the other blocks, the worst WC setup and hold paths are the
-recovery and removal checks from ``rst_n``.
+``pfc_dec_core`` (the whole decoder core, 36,304 cells and 120 macros at
+e077faa) failed three times in the legalizations after placement, CTS and
+global route, which left resizer buffers without a site in the pockets
+between macro halos. The core is therefore split as the plan allows past
+40,000 cells. The legalization window now reaches CTS and global route
+through ``PFC_LEGALIZE_ARGS`` (see Block constraints), and no run of the
+whole core has used it.
 
-``pfc_sched`` was routed in full on the release RTL in one pass, beside the
-run of ``pfc_rmrx``. CTS added 1,920 hold buffers, and the router needed
-several iterations after its first pass (4,562 violations after the first
-pass, 0 after the last). As in the other blocks, the worst WC setup and
-hold paths are the recovery and removal checks from ``rst_n``. The run on
-21329f7, before the decoder tag order was added, gave 20,324 cells and
-+1,381.9 ps WC setup.
-
-``pfc_dec_core`` (``make pnr BLOCK=pfc_dec_core`` on the RTL of c1fc020,
-45,908 cells) failed twice before routing. In the first run detailed
-placement (``3_5_place_dp``) left 8 buffers of the placement resizer
-without a legal site. They sit in pockets between macro halos that the
-default window of 500 sites and 100 rows cannot leave, so ``config.mk``
-now widens the window (``DETAIL_PLACEMENT_ARGS``). The second run, resumed
-from the resized placement with that window, placed every cell, but the
-legalization inside CTS, which takes no arguments, left 5 clock buffers
-without a site (``4_1_cts``). A run with 10 um halos was started and
-stopped after floorplan to free the machine for the CI run, so it has no
-result.
-
-The third run (``make pnr BLOCK=pfc_dec_core JOBS=4`` on e077faa, 36,304
-cells and 120 macros) failed in global route. Detailed placement, with
-the wider window, moved no cell more than 59.4 um, and CTS added 5,359
-hold buffers and legalized every cell. After global routing,
-``repair_design`` added 34 buffers on long wires, and the legalization
-that follows left 2 of them without a site (DPL-0036 in ``5_1_grt``),
-after 16.7 min of flow steps with a 1.6 GB peak. The
-logs also showed that the CTS hook of that run had never widened its
-window, because the flow clears ``DETAIL_PLACEMENT_ARGS`` after the place
-stage, so CTS passed in the default window by chance. The window now
-reaches CTS and global route through ``PFC_LEGALIZE_ARGS`` (see Block
-constraints). After three failures the core is split as the plan allows
-past 40,000 cells.
-
-``pfc_dproc`` (one processor, ``make pnr BLOCK=pfc_dproc JOBS=4`` on
-fa27f58) was routed in full in one pass, with the legalization window at
-placement, CTS and global route, none of which left a cell without a site.
-CTS added 8,316 hold buffers for 1,023 failing endpoints. The worst
-(-426.8 ps) were the input flops of ``in_link``, whose 2% minimum input
-delay is far below the clock insertion of the block. The router had 9,946 violations after its
-first pass and 0 after the last. As in the other blocks, the worst WC
-setup and hold paths are the recovery and removal checks from ``rst_n``.
-``pfc_dec_head`` (``make pnr BLOCK=pfc_dec_head JOBS=4``, same commit)
-followed in one pass. CTS added 408 hold buffers, and the router had 340
-violations after its first pass and 0 after the last.
-
-The processor links of the two routed blocks pass ``make pnr-link`` (at
-2691ba8, on the runs above):
+The processor links of the two routed blocks pass ``make pnr-link`` on the
+runs above:
 
 ======================  ========  ========  =======  ========  =======
 Link                    Wire      WC setup  WC hold  BC setup  BC hold
 ======================  ========  ========  =======  ========  =======
-head to processor 0     346.0 um  +1,171.8  +391.5   +1,979.6  +157.1
-processor 0 to 1        462.2 um  +616.3    +569.5   +1,536.2  +263.9
+head to processor 0     346.0 um  +1,171.7  +391.4   +1,979.5  +157.1
+processor 0 to 1        462.2 um  +616.2    +569.4   +1,536.2  +263.9
 ======================  ========  ========  =======  ========  =======
 
 The wire is the setup wire. The worst setup path of both links ends at the
 read enable of the DM store's fakeregfile tile, through the hold buffers
 that the receiving block put on its ``in_link`` inputs. Between the
-processors the launch flop's clock arrives 58 ps after the capturing
-macro's (308 ps against 250 ps), and the 462 um wire with no repeater
-takes 0.93 ns from the sending output buffer through the first receiving
-buffer, which leaves +616.3 ps at WC.
-
-``pfc_bist`` was routed in full on 21329f7, whose RTL of the unit is that
-of the final build. Its run was stopped once in detailed routing and
-resumed from CTS, and the run time counts each step once. CTS added 2,434
-hold buffers, and the router needed four iterations after its first pass
-(7,469 violations after the first pass, 0 after the last).
-
-``pfc_rmrx`` was routed in full on the release RTL in one pass, beside
-the run of ``pfc_sched`` and the gate-level scenario. CTS added 2,296 hold
-buffers, and the router needed several iterations after its first pass (9,034
-violations after the first pass, 0 after the last). The run on 19869a3,
-before the stale-frame skip and the release changes of the LLR input,
-gave 22,692 cells and +1,070.5 ps WC setup. Every block is within the
-55,000-cell limit. Together the blocks are 141,170 cells, with
-``pfc_dproc`` counted twice for the two processors, against 141,786 for
-the whole layout build of the release RTL, whose hierarchy is kept
-differently.
+processors the 462 um wire with no repeater leaves +616.2 ps at WC.
 
 Gate level
 ~~~~~~~~~~
@@ -1280,22 +1227,20 @@ beats, the 45 bursts of three back-to-back writes that set the decoder
 soft reset, release it and set it again, and the NO_DESC count read after
 each. The scenario expects no decoded beat.
 
-On the netlist of the release RTL (built from 5312e72 with
-``make synth-layout``, 141,786 cells and 146 macros, +622.4 ps at WC after
-synthesis, 14 min 38 s under load), all three runs pass.
-``make gate-reset`` finds every control output known in all 1,661 cycles
-after ``rst_n`` is released (687 s on a loaded machine), and LAT_DEC_PORT
+On the netlist of the final RTL (``make synth-layout`` on 97048aa, see
+Layout build by unit), ``make gate-reset`` finds every control output known
+in all 1,661 cycles after ``rst_n`` is released (125 s), and LAT_DEC_PORT
 reads 94, which is L = 84 at the layout build plus D_RX and D_OUT.
 ``s_axil_rdata`` has unknown bits in 402 cycles, which the check allows
 because it is a data output read only with RVALID. ``make gate-scenario``
-runs ``small_dec_active`` to its end (2,670 cycles, no X) in 252 s, and the
+runs ``small_dec_active`` to its end (2,664 cycles, no X) in 217 s, and the
 model checks its 266 coded beats, 218 decoded beats and their latencies.
-``make gate-scenario GATE_SCENARIO=small_dec_nodesc_open`` runs 20,375
+On the netlist of the release RTL (5312e72),
+``make gate-scenario GATE_SCENARIO=small_dec_nodesc_open`` ran 20,375
 cycles in 4,013 s (about 5 cycles per second beside two routing runs) and
-the model checks its 21 LLR beats with no descriptor, the decoder soft
-resets right behind them and the 22 reads of the NO_DESC count. The RTL
-of the units has not changed since, so these are the figures of the
-release.
+the model checked its 21 LLR beats with no descriptor, the decoder soft
+resets right behind them and the 22 reads of the NO_DESC count. It was not
+run on the final netlist.
 
 On the netlist of 6cf154b (161,246 cells, 144 macros, built in 34 min 46 s
 under load), ``make gate-scenario`` builds in 226 s and fails after 504 s
@@ -1339,10 +1284,11 @@ Not run
   and global route (see Layout results).
 - A separate layout of processor 1, which differs from the routed
   ``pfc_dproc`` only in its ``INDEX``.
-- Runs of ``pfc_dproc``, ``pfc_dec_head``, ``pfc_bist``, ``pfc_tbl``,
-  ``pfc_enc``, ``pfc_dout`` and ``pfc_regs`` with the flow scripts of the
-  release. Their RTL is that of the release, and the later script changes
-  widen the legalization window only.
-- ``syn/paths.sh`` on the default-build netlist of the release RTL (the
-  worst path into each unit is from the run at 0cff33a).
-- ``syn/paths.sh`` on the layout netlist of the release RTL.
+- Runs of the blocks other than ``pfc_rmrx`` with the 20 ps hold margin.
+  They pass without it.
+- ``make synth`` on the final RTL. Its last run is of the release RTL
+  (bb5d863), before the changes to the descriptor queue and the noise seed
+  load.
+- ``syn/paths.sh`` on the default-build netlist of the release or final
+  RTL (the worst path into each unit is from the run at 0cff33a).
+- ``syn/paths.sh`` on the layout netlist of the final RTL.
