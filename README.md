@@ -157,8 +157,8 @@ Layout, has the setup and every run.
 | LLR input at 333 MHz, layout configuration | no negative slack, under 10,000 cells | +162.8 ps and 29,821 cells on the final RTL, so the cell aim is missed (`pfc_rmrx_buf` 23,953, `pfc_rmrx_bind` 2,482, `pfc_rmrx_step` 1,645); 32,974 cells with the soft-reset walk, 30,780 before the rebuild | `syn/synth.sh pfc_syn_rmrx SYNTH_HIERARCHICAL=1 "VERILOG_DEFINES=-D PFC_ASAP7_MACROS -D PFC_ASAP7_LAYOUT"` |
 | Full default build at 333 MHz, ASAP7 slow corner | no negative slack | +142.9 ps after synthesis on the release RTL (bb5d863), 2,109,725 standard cells and 2,680 macros, `pfc_rmrx` 37,860 cells; worst path from the window count of `pfc_rmrx_buf` to its window; synthesis 41 min 46 s with a 5.6 GB peak at low priority beside the CI run (18 min 27 s at 0cff33a, one term of `pfc_rmrx_buf` earlier, on a quieter machine); the worst path into each unit, from the run at 0cff33a, is in `doc/synthesis.rst`. Not run again on the final RTL, whose descriptor queue and noise seed load differ from the release (the layout build below is of the final RTL) | `make synth`, `syn/paths.sh pfc_top SYNTH_HIERARCHICAL=1` with `SLACK_MAX=1500` |
 | Layout build at 333 MHz, ASAP7 slow corner | no negative slack | +622.4 ps after synthesis on the final RTL, 142,208 standard cells and 146 macros, `pfc_rmrx` 28,648 of them; the worst path runs from the window count to the finished-beat count of `pfc_rmrx_buf`; synthesis 4 min 43 s beside layout runs | `make synth-layout` |
-| Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,592 (21329f7) and `pfc_rmrx` 27,293 (release RTL); the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945 (fa27f58, RTL unchanged since); the whole `pfc_dec_core` was 36,304 at e077faa | `make pnr PNR_STEP=synth` |
-| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eleven blocks of `make pnr` routed with every net routed, no DRC violation and positive slack at both corners, each on the release RTL or on a commit whose RTL of the block the release keeps: `pfc_rmrx` (+1,313.2 ps WC setup, +66.6 ps BC hold, 27,293 cells, 3,911 um2, 2 h 14 min, 10.3 GB), `pfc_sched` (+1,034.3 ps, 2 h 1 min, 8.1 GB), `pfc_rmtx` and `pfc_time` on 5312e72; `pfc_dproc` (+1,409.1 ps, 12.6 GB) and `pfc_dec_head` on fa27f58; `pfc_bist` (+1,007.1 ps, the worst WC setup) on 21329f7; `pfc_enc` (+10.5 ps WC hold, the worst hold), `pfc_dout` and `pfc_regs` on 378a330; `pfc_tbl` on bbe56f4. The processor links across the two routed decoder-core blocks pass at both corners (worst +616.3 ps setup with a 462 um wire, +157.1 ps hold). The whole `pfc_dec_core` failed three times (see known issues) | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
+| Layout blocks, cells | at most 55,000 standard cells per block | largest `pfc_bist` 31,451 and `pfc_rmrx` 27,293 on the final RTL; the decoder core as `pfc_dproc` 19,443 and `pfc_dec_head` 1,945; the whole `pfc_dec_core` was 36,304 at e077faa | `make pnr PNR_STEP=synth` |
+| Layout blocks, routed at 333 MHz | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eleven blocks of `make pnr` routed on the final RTL with every net routed, no DRC violation, and positive slack at WC and BC for setup and hold of the data paths and for recovery and removal of `rst_n`, judged on the worst path of all path groups. Worst data-path figures: WC setup +276.4 ps (`pfc_rmrx`), then `pfc_bist` +614.1 ps and `pfc_sched` +812.3 ps; hold +4.3 ps (`pfc_rmtx` at WC) and +5.4 ps (`pfc_time` at BC). `pfc_rmrx` passes with hold repaired to a 20 ps margin (-4.1 ps BC hold without it), resumed from CTS; the others were routed without the margin. Largest runs: `pfc_bist` 47 min and `pfc_dproc` 13.7 GB. The processor links across the two routed decoder-core blocks pass at both corners (worst +616.2 ps setup with a 462 um wire, +157.1 ps hold). The whole `pfc_dec_core` failed three times (see known issues); Synthesis and timing, section Layout results, has every figure with its commit | `make pnr BLOCK=...`, `make pnr-report`, `make pnr-link` |
 | Gate-level reset of the layout build from X | every control output known after reset | every control output known in all 1,661 cycles after `rst_n` is released, on the `make synth-layout` netlist of the final RTL (125 s); LAT_DEC_PORT reads 94 at that build | `make gate-reset` |
 | Gate-level scenario of the layout build | passes, checked by the model | on the netlist of the final RTL, `small_dec_active` passes (2,664 cycles, 266 coded and 266 LLR beats, 218 decoded beats with their latencies checked by the model, 217 s). `small_dec_nodesc_open`, a decoder soft reset right behind LLR beats with no descriptor, passed on the netlist of the release RTL (20,375 cycles, 21 LLR beats and 22 reads of the NO_DESC count checked by the model, 67 min) and was not run on the final netlist | `make gate-scenario`, `make gate-scenario GATE_SCENARIO=small_dec_nodesc_open` |
 
@@ -210,20 +210,21 @@ These are open today. Each stays listed until it is fixed.
 - Below 8 cores the CI targets run one after another and take longer than
   the 19 to 28 minutes measured on 8 cores.
 - `make pnr` runs the eleven blocks of the layout build one at a time.
-  Four of them were routed on the release RTL and the other seven earlier,
-  on RTL of theirs that the release keeps, but before the last change of
-  the flow scripts (a wider legalization window), and were not run again.
   The decoder core goes through as two blocks, `pfc_dec_head` and one
   `pfc_dproc`, because the whole core failed three times in the
   legalizations after placement, CTS and global route (the last at
-  e077faa, 36,304 cells). The wider window of placement had not reached
-  CTS or global route, because the flow clears `DETAIL_PLACEMENT_ARGS`
-  after placement, and `syn/pnr/repair.tcl` now passes it on. No run of
-  the whole core has used it. Processor 1 is not placed on its own,
-  because it differs from processor 0 only in the constant of its
-  activity compare. Apart from the processor links, which `make pnr-link`
-  times across the routed blocks, a path that runs through two blocks is
-  timed only in the whole layout build after synthesis.
+  e077faa, 36,304 cells). `syn/pnr/repair.tcl` now passes the wider
+  window of placement on to CTS and global route, and no run of the whole
+  core has used it. Processor 1 is not placed on its own, because it
+  differs from processor 0 only in the constant of its activity compare.
+  Apart from the processor links, which `make pnr-link` times across the
+  routed blocks, a path that runs through two blocks is timed only in the
+  whole layout build after synthesis. Only `pfc_rmrx` was routed with the
+  20 ps hold margin of `syn/config.mk`; the other blocks pass without it
+  and were not run again. `pfc_rmrx` was resumed from its CTS result.
+- `make synth` and `syn/paths.sh` were not run on the final RTL, whose
+  descriptor queue and noise seed load differ from the release. The
+  full-build figures are of the release RTL.
 - AWREADY, WREADY and ARREADY pass one gate (AND with `rst_n`) after their
   flops, so that they are low in reset and high in the first cycle after
   it, which a flop alone cannot give with an asynchronous reset. Every
