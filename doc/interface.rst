@@ -478,7 +478,7 @@ can be out of range).
 The queued-descriptor count of ENC_Q_STATUS and DEC_Q_STATUS counts
 accepted descriptors whose frame has not started. An encoder descriptor
 leaves the count two cycles after the handshake of its frame's first
-information beat, and a decoder descriptor in cycle s + 3 of its take in
+information beat, and a decoder descriptor in cycle s + 4 of its take in
 slot s. Descriptors that a soft reset flushes still count in the first cycle
 in which the reset bit reads 1, and not from the next. A frame in flight
 holds its completion entry but no queue entry, and the queue is full when
