@@ -2866,6 +2866,205 @@ def push_exec_list():
     return rows
 
 
+# DESCRIPTOR OPENED AT THE TAKE AHEAD OF IT
+OPEN_SWEEP = range(-8, 5)  # D1's push edge against the one that opens it in the slot after D0's take
+OPEN_RECENT = 2    # trials back whose descriptor lengths D1's length must differ from, modulo T
+OPEN_LEAD = 30     # edges from D0's push to its trial's first beat
+OPEN_REPEAT = 60   # idle cycles ahead of D1's frame when it is sent again
+OPEN_SETTLE = 150  # cycles from a trial's last beat or record to the next trial's first beat
+
+
+def open_choices(code, continuing, history, depth, exact, rng):
+    """(D0 length, D1 length) pairs of one trial, best first, each from T to 2T - 1.
+
+    D1's length differs modulo T from D0's and from every length of the last OPEN_RECENT trials. The tail at
+    D1's end phase differs from the tails at the two phases beside it and at the end phase that D0's length
+    would give D1. A queue entry is used again `depth` pushes later, so choices with the fewest lengths among
+    the last `depth` pushes that would give D1 the same tail come first, then those with the fewest among the
+    last 2 `depth`. D1's start phase and, in a chain, the end phase counted from the chain start are counted
+    with them. In the trial in which D1 opens right after D0's take there must be none.
+    """
+    t, tail = code.t, code.tail
+    pushed = [length for pair in history for length in pair]
+    recent = pushed[-2 * OPEN_RECENT:]
+    previous = history[-1][0] if history else None
+    choices = []
+    for length0 in range(t, 2 * t):
+        start = length0 % t if continuing else 0
+        for length1 in range(t, 2 * t):
+            end = (start + length1) % t
+
+            def same_tails(lengths):
+                return sum(tail[(start + length) % t] == tail[end] for length in lengths)
+
+            if any((length1 - length) % t == 0 for length in recent + [length0]):
+                continue
+            if tail[end] in (tail[end - 1], tail[(end + 1) % t]) or same_tails([length0]):
+                continue
+            own = [0] + ([length1 - start] if continuing and start else [])
+            near = same_tails(pushed[-depth:] + own)
+            if exact and near:
+                continue
+            choices.append((near, same_tails(pushed[-2 * depth:]), length0 != previous,
+                            rng.random(), length0, length1))
+    return [choice[4:] for choice in sorted(choices)]
+
+
+def open_lengths(sc, plan):
+    """D0 and D1 lengths for every (code, continuing, exact) trial of the plan, found depth first."""
+    found = []
+
+    def extend(index):
+        if index == len(plan):
+            return True
+        code, continuing, exact = plan[index]
+        for pair in open_choices(code, continuing, found, sc.cfg.dec_desc_depth, exact, sc.rng):
+            found.append(pair)
+            if extend(index + 1):
+                return True
+            found.pop()
+        return False
+
+    assert extend(0), f"{sc.name}: no lengths meet the tail rules"
+    return found
+
+
+def open_model(sc, pushes, beats, first):
+    """Model of one trial's beats, the first taken in cycle `first`, with each (frame, edge) descriptor pushed at
+    its own edge. The trial before leaves no chain open and no comparison near."""
+    cfg = sc.cfg
+    dec = pm.DecoderPath(cfg)
+    fresh = True
+    for frame, edge in pushes:
+        dec.push(pm.Descriptor(1, frame["length"], frame["slot"], frame["rate"], frame["term"], frame["tag"],
+                               sc.slot_code[frame["slot"]], fresh, edge, cfg.num_proc, 1))
+        fresh = bool(frame["term"])
+    dec.advance(float("inf"))
+    cycle = first
+    for index, (gap, data, user, last) in enumerate(beats):
+        cycle += 0 if index == 0 else 1 + gap
+        dec.llr(cycle, data, user, last)
+    return dec
+
+
+def open_dry_beats(sc, frames):
+    """Beats of the frames on a copy of the scenario, to be sent from cycle 0. Their spacing does not depend on
+    the data, and the first gap is the cycle of the first beat."""
+    trial_sc = copy.copy(sc)
+    trial_sc.rng = random.Random(sc.seed)
+    trial_sc.llr = []
+    stream = LlrStream(trial_sc)
+    for frame in frames:
+        stream.add(dict(frame))
+    return stream.write(noisy(trial_sc, 0.5), 0)
+
+
+def take_slot(dec, tag):
+    """Slot in which the descriptor of `tag` is bound or completed as lost."""
+    frame = next((frame for frame in dec.frames if frame.desc.tag == tag), None)
+    if frame is not None:
+        return frame.steps[0].slot if frame.steps else frame.empty_slot
+    record = next(record for record in dec.records if record.desc.tag == tag)
+    assert record.status & pm.ST_LOST, (tag, record.status)
+    return record.done_cycle - pm.LOST_DONE
+
+
+def start_beat(beats, first, tag):
+    """Cycle of the first beat with a frame start of `tag`."""
+    cycle = first
+    for index, (gap, _, user, _) in enumerate(beats):
+        cycle += 0 if index == 0 else 1 + gap
+        fields = pm.unpack_packed_user(user)
+        if any(fields["sof"][h] and fields["tag"][h] == tag for h in range(1 if fields["partial"] else 2)):
+            return cycle
+    return None
+
+
+def dec_open_at_take(cfg, seed, name):
+    """A terminated descriptor D1 queued behind D0 and pushed at every edge around the one that opens it in the
+    slot right after D0's take, so that in one trial of each group D1 was never open while D0 was the oldest.
+
+    D0 is taken either by its own frame F0 or as lost at the frame start of D1's frame F1, with F0 never sent.
+    D0 is terminated, so D1 starts a chain, or continuous, so D1 continues D0's chain, and every group runs in
+    each slot whose tails differ from the other's. D1's push edge moves from 8 edges before the exact one to 4
+    after it. When F1's comparisons do not see D1, F1 is dropped and sent again once D1 is open. D1's tail
+    length then decides its step count, so the lengths are chosen to give D1 an end phase whose tail differs
+    from those of the phases near it and of the rows that recent lengths would give.
+    """
+    sc = EdgeScenario(name, cfg, seed, path="dec")
+    sc.stamp()
+    setup(sc)
+    line = Timeline(sc)
+    state = {"cycle": host_time(sc) + 200, "tag": 0x7000}
+    slots = (0, 1) if sc.slot_code[0].tail != sc.slot_code[1].tail else (0,)
+    groups = [(take, continuing, slot) for take in ("bound", "lost") for continuing in (False, True) for slot in slots]
+    plan = [(sc.slot_code[slot], continuing, offset == 0) for _, continuing, slot in groups for offset in OPEN_SWEEP]
+    lengths = iter(open_lengths(sc, plan))
+
+    for take, continuing, slot in groups:
+        code = sc.slot_code[slot]
+        chain = "continues D0's chain" if continuing else "starts a chain"
+        sc.comment(f"D0 {'bound by its frame' if take == 'bound' else 'lost'}, D1 {chain}, slot {slot}")
+        relations = {}
+        for offset in OPEN_SWEEP:
+            length0, length1 = next(lengths)
+            start = state["cycle"]
+            f0 = {"length": length0, "slot": slot, "rate": sc.rng.randrange(4), "term": int(not continuing),
+                  "tag": fresh_tag(state)}
+            f1 = {"length": length1, "slot": slot, "rate": sc.rng.randrange(4), "term": 1, "tag": fresh_tag(state)}
+            if take == "lost":
+                f0["fate"] = "lost"
+            end = ((length0 if continuing else 0) + length1) % code.t
+            assert code.tail[end] not in (code.tail[end - 1], code.tail[(end + 1) % code.t]), (end, code.tail)
+
+            # D0's take does not depend on D1, which a first model leaves unpushed
+            dry = open_dry_beats(sc, [f0, f1])
+            first = start + dry[0][0]
+            edge0 = start - OPEN_LEAD - 1
+            never = start + 10 ** 6
+            taken = take_slot(open_model(sc, [(f0, edge0), (f1, never)], dry, first), f0["tag"])
+            edge1 = taken + 1 - pm.OPEN_AFTER + offset
+            dec = open_model(sc, [(f0, edge0), (f1, edge1)], dry, first)
+            repeat = not any(frame.desc.tag == f1["tag"] for frame in dec.frames)
+
+            # The trial's beats, with F1 again after a pause when its comparisons missed D1
+            stream = LlrStream(sc)
+            for frame in (f0, f1):
+                stream.add(frame)
+            if repeat:
+                stream.frames.append(dict(f1, pause=OPEN_REPEAT))
+            cycles = line.stream(stream, start)
+            beats = sc.llr[-len(cycles):]
+            dec = open_model(sc, [(f0, edge0), (f1, edge1)], beats, cycles[0])
+            assert cycles[0] == first and take_slot(dec, f0["tag"]) == taken, (sc.name, start, taken)
+            bound = [frame for frame in dec.frames if frame.desc.tag == f1["tag"]]
+            assert len(bound) == 1 and not bound[0].short and not bound[0].long, (sc.name, start)
+            assert bound[0].expected == length1 + code.tail[end], (sc.name, start, bound[0].expected)
+            assert repeat == bool(dec.nodesc), (sc.name, start, repeat, len(dec.nodesc))
+            relation = edge1 + pm.OPEN_AFTER - taken
+            relations[relation] = "by its repeat" if repeat else "at once"
+
+            sc.comment(f"D0 of {length0} steps taken in slot {taken}, D1 of {length1} steps pushed at edge {edge1}, "
+                       f"open from slot {edge1 + pm.OPEN_AFTER} (take {relation:+d}), end phase {end} with tail "
+                       f"{code.tail[end]}, bound {relations[relation]}")
+            sc.push(1, length0, slot, f0["rate"], f0["term"], tag=f0["tag"], at=edge0 + 1)
+            sc.push(1, length1, slot, f1["rate"], 1, tag=f1["tag"], at=edge1 + 1)
+            if take == "bound":
+                sc.planned.append((f0["tag"], edge0, first))
+            sc.planned.append((f1["tag"], edge1, start_beat(beats, first, f1["tag"])))
+            sc.drain(1)
+            sc.x(pm.COUNTERS + 4 * pm.CNT_NO_DESC)
+            settled = max([cycles[-1]] + [record.done_cycle for record in dec.records])
+            state["cycle"] = settled + OPEN_SETTLE
+
+        assert {0, 1, 2} <= relations.keys(), (sc.name, take, continuing, slot, sorted(relations))
+        reach(sc, f"D0 {take}, D1 {'continuing' if continuing else 'fresh'}, slot {slot}: D1 open from the slot "
+                  f"after D0's take, bound {relations[1]}")
+    finish(sc)
+    sc.args[1] = f"+MAX_CYCLES={state['cycle'] + 20000}"
+    return sc
+
+
 # RANDOM REGRESSION
 REGRESS_BUILDS = [(4, 2, 32), (1, 1, 16), (1, 3, 16), (4, 4, 64)]
 
@@ -3692,6 +3891,8 @@ def build_list():
         ("lanes1_dec_nodesc_twice", lanes1, "dec", lambda n: dec_nodesc_held(lanes1, 106, n, "twice")),
         ("small_dec_push_edge", SMALL, "dec", lambda n: dec_push_edge(SMALL, 107, n)),
         ("lanes1_dec_push_edge", lanes1, "dec", lambda n: dec_push_edge(lanes1, 108, n)),
+        ("small_dec_open_at_take", SMALL, "dec", lambda n: dec_open_at_take(SMALL, 124, n)),
+        ("lanes1_dec_open_at_take", lanes1, "dec", lambda n: dec_open_at_take(lanes1, 125, n)),
         ("small_dec_nodesc_window", SMALL, "dec", lambda n: dec_nodesc_window(SMALL, 109, n)),
         ("lanes1_dec_nodesc_window", lanes1, "dec", lambda n: dec_nodesc_window(lanes1, 110, n)),
         ("small_enc_srst_two_ends", SMALL, "enc", lambda n: enc_srst_two_ends(SMALL, 111, n)),
