@@ -25,6 +25,8 @@ module tb_pfc_rmrx;
   // on the head interface from cycle e + QUEUE_DELAY.
   localparam int OPEN_AFTER = 3;
   localparam int QUEUE_DELAY = 6;
+  // A take in slot s is made in cycle s + QUEUE_DELAY - OPEN_AFTER.
+  localparam int TAKE_AFTER = QUEUE_DELAY - OPEN_AFTER;
   localparam int COUNT_WINDOW = 24;  // W, the latest NO_DESC or OVERRUN count after the rule's discard
 
   typedef pfc_types#(CFG)::desc_t desc_t;
@@ -63,6 +65,8 @@ module tb_pfc_rmrx;
     int    stale_steps;   // their length in steps, 0 for 1 to 5
     int    pause;         // idle cycles ahead of its halves and those of its stale frames
     int    push;          // edge of the descriptor push
+    int    take_slot;     // slot of its bind or lost take in the last model run, or -1
+    int    bind_compare;  // slot of the comparison that bound it in that run
   } frame_t;
 
   typedef struct {
@@ -345,6 +349,24 @@ module tb_pfc_rmrx;
       code[slot].punct[0] = 4'b0001;
       for (int rate = 1; rate < 4; rate++) begin
         code[slot].punct[rate] = v_last ? 4'(1 << rate) : 4'b0001;
+      end
+    end
+  endtask
+
+  // Each phase of a code slot gets a tail length of its own from 1 to T, so a
+  // tail read at any other phase gives another length.
+  task automatic set_distinct_tails();
+    for (int slot = 0; slot < 2; slot++) begin
+      int t;
+      t = code[slot].t;
+      for (int phase = 0; phase < t; phase++) tail_len[slot][phase] = phase + 1;
+      for (int phase = t - 1; phase > 0; phase--) begin
+        int pick;
+        int keep;
+        pick = $urandom_range(phase);
+        keep = tail_len[slot][phase];
+        tail_len[slot][phase] = tail_len[slot][pick];
+        tail_len[slot][pick] = keep;
       end
     end
   endtask
@@ -637,6 +659,7 @@ module tb_pfc_rmrx;
     beat_overrun.delete();
     model_no_desc.delete();
     model_overrun.delete();
+    foreach (frames[i]) frames[i].take_slot = -1;
 
     foreach (beats[b]) begin
       int cycle;
@@ -760,6 +783,7 @@ module tb_pfc_rmrx;
             distance = (x.tag - int'(frames[head].desc.tag)) & 16'hffff;
             if (distance == 0) begin
               frame_index = head;
+              frames[frame_index].bind_compare = compare_slot;
               head++;
               desc_action.push_back(1);
               last_take_two_step = -1;
@@ -788,6 +812,7 @@ module tb_pfc_rmrx;
               break;
             end else if (distance < 32768) begin
               desc_action.push_back(0);
+              frames[head].take_slot = compare_slot + 1;
               exp_lost++;
               lost_count++;
               if (last_take_two_step >= 0) begin
@@ -896,6 +921,7 @@ module tb_pfc_rmrx;
             if (step == 0) begin
               if (slot < head_free) slot = head_free;
               head_free = slot + TAKE_SPACING;
+              frames[frame_index].take_slot = slot;
             end
             nominal_valid = 1'b1;
             nominal_last  = nominal;
@@ -1053,6 +1079,7 @@ module tb_pfc_rmrx;
       if (slot < head_free) slot = head_free;
       head_free = slot + TAKE_SPACING;
       last_slot = slot;
+      frames[frame_index].take_slot = slot;
     end
     if (late_close) begin
       close_valid = 1'b1;
@@ -1102,6 +1129,11 @@ module tb_pfc_rmrx;
   int got_lost;
   int got_steps;
   int got_closes;
+  int opened_cycle[int];  // by head: first shown in the cycle after a take
+  bit opened_bind[int];  // and that take was a bind
+  int bound_cycle[int];
+  bit open_pending;  // the take of this cycle found no valid entry behind the head
+  bit open_after_bind;
 
   // Counts checked against the rule, across a soft reset when the lists of
   // the cut stream are carried over
@@ -1165,15 +1197,29 @@ module tb_pfc_rmrx;
     return index < frames.size() && cycle + 1 >= frames[index].push + QUEUE_DELAY;
   endfunction
 
+  // The fields behind a low valid are undefined, so they are driven with
+  // random values in every such cycle. They come from a generator of their
+  // own, so that a seed keeps the stimulus of every scenario.
+  localparam int HEAD_BITS = $bits(desc_t) + RECORD_W + 1 + PHASE_W + PERIOD_W + PROC_W + OFS_W;
+  localparam int NEXT_BITS = $bits(desc_t) + 1 + PHASE_W;
+
+  logic [63:0] undefined_state;
+
+  function automatic logic [127:0] undefined_bits();
+    logic [127:0] bits;
+    for (int word = 0; word < 2; word++) begin
+      undefined_state ^= undefined_state << 13;
+      undefined_state ^= undefined_state >> 7;
+      undefined_state ^= undefined_state << 17;
+      bits[word*64+:64] = undefined_state;
+    end
+    return bits;
+  endfunction
+
   task automatic show_head(int index);
     dec_head_valid <= shown(index);
-    dec_head <= '0;
-    dec_head_record <= '0;
-    dec_head_fresh <= 1'b0;
-    dec_head_len_mod <= '0;
-    dec_head_len_periods <= '0;
-    dec_head_active <= '0;
-    dec_head_offset <= '0;
+    {dec_head, dec_head_record, dec_head_fresh, dec_head_len_mod, dec_head_len_periods,
+     dec_head_active, dec_head_offset} <= HEAD_BITS'(undefined_bits());
     if (shown(index)) begin
       frame_t f;
       int t;
@@ -1190,9 +1236,7 @@ module tb_pfc_rmrx;
 
     // Entry behind the head
     dec_next_valid <= shown(index) && shown(index + 1);
-    dec_next <= '0;
-    dec_next_fresh <= 1'b0;
-    dec_next_len_mod <= '0;
+    {dec_next, dec_next_fresh, dec_next_len_mod} <= NEXT_BITS'(undefined_bits());
     if (shown(index) && shown(index + 1)) begin
       frame_t f;
       f = frames[index+1];
@@ -1259,6 +1303,13 @@ module tb_pfc_rmrx;
     end
 
     // Descriptor head
+    if (rst_n && !srst && checking && open_pending && dec_head_valid) begin
+      opened_cycle[desc_ptr] = cycle;
+      opened_bind[desc_ptr]  = open_after_bind;
+    end
+    open_pending = rst_n && !srst && checking && (dec_head_bind || dec_head_lost) &&
+        !dec_next_valid;
+    open_after_bind = dec_head_bind;
     if (rst_n && !srst && !checking && (dec_head_bind || dec_head_lost)) begin
       desc_ptr++;
     end
@@ -1269,6 +1320,7 @@ module tb_pfc_rmrx;
         error($sformatf(
               "descriptor %0d: expected %s", act_ptr, desc_action[act_ptr] ? "bind" : "lost"));
       end
+      if (dec_head_bind) bound_cycle[desc_ptr] = cycle;
       act_ptr++;
       desc_ptr++;
     end
@@ -1480,6 +1532,10 @@ module tb_pfc_rmrx;
     got_lost = 0;
     got_steps = 0;
     got_closes = 0;
+    opened_cycle.delete();
+    opened_bind.delete();
+    bound_cycle.delete();
+    open_pending  = 1'b0;
     max_wait_seen = 0;
     rule_start();
   endtask
@@ -1585,7 +1641,8 @@ module tb_pfc_rmrx;
     DIR_BUFFER_LIMIT,  // rate-1/2 frames at line rate behind depth - 1 and depth lost descriptors
     DIR_PINNED_PUSH,   // a frame behind a held backlog and a lost descriptor, its own pushed late
     DIR_COUNT_LAG,     // beats with no descriptor held behind a late frame, then lost takes
-    DIR_NODESC_PAIR    // a two-half frame with no descriptor waits out lost takes ahead of B
+    DIR_NODESC_PAIR,   // a two-half frame with no descriptor waits out lost takes ahead of B
+    DIR_READY_AT_TAKE  // N is first shown in the cycle after the take of H, then binds
   } directed_e;
 
   // Edges of the push of D, relative to the beat of F's frame start
@@ -1620,6 +1677,14 @@ module tb_pfc_rmrx;
       halves.push_back(rest[i]);
     end
   endtask
+
+  // N of each group of the ready-at-take stream, the edge of its first
+  // showing from the cycle after the take of H, whether H is bound, and the
+  // slot of that take in the first model run
+  int ready_head[$];
+  int ready_edge[$];
+  bit ready_bind[$];
+  int ready_take[$];
 
   localparam int PACE_JITTER = 0;  // idle cycles and partial beats at random
   localparam int PACE_LINE = 1;  // one step per cycle, as an encoder sends them
@@ -1657,6 +1722,10 @@ module tb_pfc_rmrx;
     lag_next.delete();
     lag_tag.delete();
     lag_steps.delete();
+    ready_head.delete();
+    ready_edge.delete();
+    ready_bind.delete();
+    if (kind == DIR_READY_AT_TAKE) set_distinct_tails();
     case (kind)
       DIR_COUNT_LAG: begin
         // A one-step frame A waits depth - 1 slots behind lost descriptors,
@@ -1706,6 +1775,41 @@ module tb_pfc_rmrx;
                     FATE_NORMAL);
           lag_next.push_back(int'(frames[$].desc.tag));
           frames[first].pause = 4 * depth;
+        end
+      end
+      DIR_READY_AT_TAKE: begin
+        // H is taken, either bound to its own frame or lost at the frame
+        // start of X, which has no descriptor. N behind H is pushed so that
+        // it is first shown from two cycles before to two cycles after the
+        // cycle that follows the take, and then binds a terminated frame.
+        // Even groups take H by a bind, and N is fresh in half of them.
+        for (int group = 0; group < 40; group++) begin
+          int first;
+          bit bind_take;
+          bit fresh;
+          first = frames.size();
+          bind_take = (group % 2 == 0);
+          fresh = (group % 4 < 2);
+          if (!bind_take) begin
+            add_frame($urandom_range(3), 1 + $urandom_range(3), $urandom_range(1), $urandom_range(1
+                      ), FATE_NORMAL);
+          end
+          add_frame($urandom_range(3), 1 + $urandom_range(5), fresh, $urandom_range(1),
+                    bind_take ? FATE_NORMAL : FATE_LOST);
+          if (!bind_take) begin
+            lag_tag.push_back(int'(16'(tag_next)));
+            lag_steps.push_back(1 + $urandom_range(1));
+            tag_next++;
+          end
+          add_frame($urandom_range(3), 1 + $urandom_range(7), 1'b1, $urandom_range(1), FATE_NORMAL);
+          if (!bind_take) lag_next.push_back(int'(frames[$].desc.tag));
+          // Two idle cycles or more ahead of N leave it open for its frame
+          // start at an edge of 0.
+          frames[$].pause = 2 + $urandom_range(3);
+          frames[first].pause = 4 * depth;
+          ready_head.push_back(frames.size() - 1);
+          ready_edge.push_back((group / 4) % 5 - 2);
+          ready_bind.push_back(bind_take);
         end
       end
       DIR_STALE_LOST: begin
@@ -1917,17 +2021,23 @@ module tb_pfc_rmrx;
     make_halves(0);
     if (kind == DIR_COUNT_LAG) insert_lag_frames();
     if (kind == DIR_NODESC_PAIR) insert_lag_frames(1'b1);
+    if (kind == DIR_READY_AT_TAKE) insert_lag_frames();
     case (pacing)
       PACE_LINE: make_paced_beats(start);
       PACE_PACKED: make_beats(start, 0, 0, 1, 0);
       default: make_beats(start, 10, 2, 3, 0);
     endcase
     if (kind == DIR_PINNED_PUSH) set_pushes();
+    if (kind == DIR_READY_AT_TAKE) begin
+      run_model(start);
+      set_ready_pushes();
+    end
     run_model(start);
     dump_stream();
     start_run();
     finish(name);
     if (kind == DIR_PINNED_PUSH) check_pushes();
+    if (kind == DIR_READY_AT_TAKE) check_ready_at_take();
 
     // Each directed stream must reach the case it was written for.
     if (kind == DIR_CAPACITY && capacity_edges == 0) begin
@@ -2073,6 +2183,86 @@ module tb_pfc_rmrx;
     end
     $display("%s: F bound in %0d groups, dropped in %0d", scenario, bound, dropped);
     if (bound == 0 || dropped == 0) error("the pushed stream did not give both outcomes");
+  endtask
+
+  // The take slots of the first model run place the pushes, and every later
+  // descriptor is pushed no earlier. N must open by the comparison of its
+  // own frame start, or that frame would find no descriptor and the later
+  // groups would move, so an edge is cut back to the latest one that allows
+  // this.
+  task automatic set_ready_pushes();
+    ready_take.delete();
+    foreach (ready_head[g]) begin
+      int index;
+      int take_slot;
+      int latest;
+      index = ready_head[g];
+      take_slot = frames[index-1].take_slot;
+      latest = frames[index].bind_compare - take_slot - 1;
+      if (take_slot < 0 || frames[index].take_slot < 0) begin
+        error($sformatf(
+              "frame %h or %h: not taken", frames[index-1].desc.tag, frames[index].desc.tag));
+      end
+      if (ready_edge[g] > latest) ready_edge[g] = latest;
+      ready_take.push_back(take_slot);
+      frames[index].push = take_slot + TAKE_AFTER + 1 + ready_edge[g] - QUEUE_DELAY;
+    end
+    foreach (frames[i]) begin
+      if (i > 0 && frames[i].push < frames[i-1].push) frames[i].push = frames[i-1].push;
+    end
+  endtask
+
+  // In the unit, N must be first shown in the cycle after the take exactly
+  // when its edge is 0, and every N must bind. The take of H must stay in
+  // its slot when the pushes are placed.
+  task automatic check_ready_at_take();
+    int reached[2][2];  // by a bound H and a fresh N
+    int total;
+    int earliest;  // bound in the cycle after it was first shown
+    reached = '{default: '{default: 0}};
+    total = 0;
+    earliest = 0;
+    foreach (ready_head[g]) begin
+      int index;
+      bit opened;
+      index  = ready_head[g];
+      opened = opened_cycle.exists(index) && opened_bind[index] == ready_bind[g];
+      if (frames[index-1].take_slot != ready_take[g]) begin
+        error($sformatf(
+              "frame %h: take moved from slot %0d to %0d with the pushes placed",
+              frames[index-1].desc.tag,
+              ready_take[g],
+              frames[index-1].take_slot
+              ));
+      end
+      if (!bound_cycle.exists(index)) begin
+        error($sformatf("N of tag %h, edge %0d: not bound", frames[index].desc.tag, ready_edge[g]));
+      end else if (opened) begin
+        reached[ready_bind[g]][frames[index].fresh]++;
+        total++;
+        earliest += int'(bound_cycle[index] == opened_cycle[index] + 1);
+      end
+      if (opened != (ready_edge[g] == 0)) begin
+        error($sformatf(
+              "N of tag %h, edge %0d: first shown in the cycle after the take %b",
+              frames[index].desc.tag,
+              ready_edge[g],
+              opened
+              ));
+      end
+    end
+    $display(
+        "%s: %0d new heads first shown in the cycle after the take and bound (%0d in the next cycle), fresh/continuing %0d/%0d after a bind, %0d/%0d after a lost take",
+        scenario, total, earliest, reached[1][1], reached[1][0], reached[0][1], reached[0][0]);
+    foreach (reached[b, f]) begin
+      if (reached[b][f] == 0) begin
+        error($sformatf(
+              "no %s N first shown in the cycle after a %s",
+              f ? "fresh" : "continuing",
+              b ? "bind" : "lost take"
+              ));
+      end
+    end
   endtask
 
   // The model must keep or drop the beats of each frame of the capacity
@@ -2258,6 +2448,7 @@ module tb_pfc_rmrx;
       seed = 1;
     end
     void'($urandom(seed));
+    undefined_state = {32'h9e3779b9, 32'(seed)} | 64'd1;
     if (!$value$plusargs("KNOWN=%s", known_list)) known_list = "";
     errors = 0;
     tag_next = 16'hfff0;
@@ -2331,6 +2522,10 @@ module tb_pfc_rmrx;
     // Two halves skipped ahead of a frame start that acts in the same cycle
     run_directed("nodesc_pair_packed", DIR_NODESC_PAIR, 1'b1, PACE_PACKED);
     run_directed("nodesc_pair_jitter", DIR_NODESC_PAIR, 1'b0, PACE_JITTER);
+
+    // A new head first shown in the cycle after a take, then bound
+    run_directed("ready_at_take", DIR_READY_AT_TAKE, 1'b0, PACE_PACKED);
+    run_directed("ready_at_take_jitter", DIR_READY_AT_TAKE, 1'b1, PACE_JITTER);
 
     if (errors != 0) begin
       $fatal(1, "tb_pfc_rmrx: seed %0d, %0d errors", seed, errors);
