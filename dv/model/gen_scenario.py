@@ -1996,15 +1996,21 @@ def held_model(sc, stream, beats, first):
     return dec
 
 
-def dry_model(sc, frames):
-    """Model of a trial's frames, built on copies of the scenario and the frames."""
+def dry_beats(sc, frames, first):
+    """Beats of a trial's frames on copies of the scenario and the frames, with `first` idle cycles ahead of the
+    first beat. Their spacing does not depend on the data."""
     trial_sc = copy.copy(sc)
     trial_sc.rng = random.Random(sc.seed)
     trial_sc.llr = []
     stream = LlrStream(trial_sc)
     for frame in frames:
         stream.add(dict(frame))
-    beats = stream.write(noisy(trial_sc, 0.5), 100)
+    return trial_sc, stream, stream.write(noisy(trial_sc, 0.5), first)
+
+
+def dry_model(sc, frames):
+    """Model of a trial's frames, built on copies of the scenario and the frames."""
+    trial_sc, stream, beats = dry_beats(sc, frames, 100)
     return held_model(trial_sc, stream, beats, beats[0][0])
 
 
@@ -2947,18 +2953,6 @@ def open_model(sc, pushes, beats, first):
     return dec
 
 
-def open_dry_beats(sc, frames):
-    """Beats of the frames on a copy of the scenario, to be sent from cycle 0. Their spacing does not depend on
-    the data, and the first gap is the cycle of the first beat."""
-    trial_sc = copy.copy(sc)
-    trial_sc.rng = random.Random(sc.seed)
-    trial_sc.llr = []
-    stream = LlrStream(trial_sc)
-    for frame in frames:
-        stream.add(dict(frame))
-    return stream.write(noisy(trial_sc, 0.5), 0)
-
-
 def take_slot(dec, tag):
     """Slot in which the descriptor of `tag` is bound or completed as lost."""
     frame = next((frame for frame in dec.frames if frame.desc.tag == tag), None)
@@ -3018,7 +3012,7 @@ def dec_open_at_take(cfg, seed, name):
             assert code.tail[end] not in (code.tail[end - 1], code.tail[(end + 1) % code.t]), (end, code.tail)
 
             # D0's take does not depend on D1, which a first model leaves unpushed
-            dry = open_dry_beats(sc, [f0, f1])
+            _, _, dry = dry_beats(sc, [f0, f1], 0)
             first = start + dry[0][0]
             edge0 = start - OPEN_LEAD - 1
             never = start + 10 ** 6
