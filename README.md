@@ -144,11 +144,11 @@ Layout, has the setup and every run.
 | Noise generator tail and distribution | tails to 6 sigma | largest output 6.338 sigma (smallest uniform); KS p-value 0.41 on 10^6 samples | `make test` (`dv/tests/test_gng.py`) |
 | One access per bank per cycle | assertion and proof at small size | proved unbounded at lanes 1 and m_max 16, from the controller into processor 0 and for one processor under the controller's guarantee, so for every processor by induction; assertion on every bank in simulation | `make formal` |
 | Descriptor and completion queues | nothing lost, duplicated or reordered | proved unbounded at depth 4 (counts, views, record order) and depth 2 (tracked entries and records); the remainders shown with a descriptor bounded to depth 16 at depth 2; a completion meeting a soft reset bounded to depth 8 | `make formal` |
-| Top-level tests | all pass | 127 of 127 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI, and on seeds 2 to 160 once outside CI on the release RTL, whose LLR input is unchanged (a loop over the seeds of the unit bench's build) | `make test` |
-| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 126 rows on the final RTL: 109 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` and M137 by the top-level scenario `small_dec_push_edge`. Every proof passed in `make mutant-proofs` on the release RTL except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min). Of the proved rows, only M57 lies in a file changed since, and its proof passed again on the final RTL | `make mutants` (in the CI run), `make mutant-proofs` |
-| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 660 of 660 and branches 972 of 972 (100%) on the final RTL, over 212 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
-| Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 116 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
-| CI run time | about half an hour | 26 min 37 s for one whole `bash .ci/run` on a clean clone of 2b2a36a with an empty HOME and 8 cores, with no other job on the machine (21 min 53 s on b762c7e); the last commit changes only this row | `bash .ci/run` |
+| Top-level tests | all pass | 129 of 129 pass on the four CI builds on the final RTL, with no known issue listed; 17 of 17 unit testbenches pass, `tb_pfc_rmrx` also on seeds 2 to 64 in CI, and, before the bench drove random head fields behind a low valid and gained its `ready_at_take` cases, on seeds 2 to 160 once outside CI on the release RTL, whose LLR input is unchanged (a loop over the seeds of the unit bench's build) | `make test` |
+| Mutants | every row killed, proved equivalent or waived (at most two waivers) | 127 rows on the final RTL: 110 killed, 17 proved equivalent (M08, M15, M24, M30, M41, M51, M57, M79, M88, M98, M110, M114, M120, M127, M131, M136, M138) and none waived; 0 open. M105 is killed by the macro count of the RAM testbench, M119 (`pfc_pkg`) by `tb_pfc_regs`, M135 (`pfc_dec_core`) by `make lint` M137 by the top-level scenario `small_dec_push_edge` and M140 by `small_dec_open_at_take` (`lanes1_dec_open_at_take` and the `ready_at_take` case of `tb_pfc_rmrx` on seed 1 also fail with it, each run once by hand on a mutated copy). Every proof passed in `make mutant-proofs` on the release RTL except that of M41, which was run on its own after its row lost its waiver (`python3 dv/mutants/prove_equivalent.py M41` as `dv/mutants/equivalent.tsv` gives it, 5 min). Of the proved rows, only M57 lies in a file changed since, and its proof passed again on the final RTL | `make mutants` (in the CI run), `make mutant-proofs` |
+| Line and branch coverage of `rtl/` | 90% of lines and branches | blocks 660 of 660 and branches 972 of 972 (100%) on the final RTL, over 214 runs of the unit testbenches and the four CI builds, with 75 points excluded for a reason each (two of them branches of `pfc_rmrx_step` that no build can reach) | `make test coverage-report` |
+| Cover points of the test plan | all hit | 53 of 53 on the final RTL, over 118 replayed scenario runs, including the frame at the 2^24 - 1 step limit, the refused push to a full descriptor queue and each of the six test-path writes refused with no soft reset, with only ENC_SRST and with only DEC_SRST | `make test coverage-report` |
+| CI run time | about half an hour | 26 min 55 s for one whole `bash .ci/run` on a clean clone of ed948e6 with an empty HOME and 8 cores, with no other job on the machine (26 min 37 s on 2b2a36a); the last commit changes only this README | `bash .ci/run` |
 | Random regression | all pass | seeds 1 to 200 pass on the final RTL with the final model and checker, in 9 min 39 s with `JOBS=3` beside a layout run, builds included; seeds 1 to 600 passed on the release RTL with its checker. The generator also draws host reads and writes of every register in both soft resets, a write and a read of one register in one cycle, pushes at a full descriptor or completion queue, commits and table writes to a locked slot, pops and clears at an encoder completion, DEC_CFG changes inside a chain, two one-half frames in one LLR beat, and decoded TREADY pulses and long stalls with decoder soft resets | `make regress SEEDS=200 JOBS=3 BUILD_PARALLEL=1` |
 | Build sweep | all pass | 33 of 33 scenarios on 11 builds on the final RTL with the final model and checker, in 8 min 16 s with `JOBS=3 BUILD_PARALLEL=1` beside a layout run | `make sweep JOBS=3 BUILD_PARALLEL=1` |
 | Decoder processor at 333 MHz, ASAP7 slow corner | no failing path | +1,652.8 ps after synthesis at the default configuration on the final RTL (121,156 cells and 216 macros, 5 min 47 s); +1,773 ps at the layout configuration without the read holds at 629a6f4 | `syn/synth.sh pfc_syn_dproc` |
@@ -328,6 +328,10 @@ These are open today. Each stays listed until it is fixed.
 - The worst path into each unit of the full build (Synthesis and timing) is
   from the run at 0cff33a, and `syn/paths.sh` was not run on the netlists
   of the release RTL.
+- The committed cases of `small_dec_nodesc_lost` and `lanes1_dec_nodesc_lost`
+  are not what `dv/model/gen_scenario.py` writes today, whose soft resets
+  fall one cycle earlier in some trials. The committed cases pass and were
+  left as they are, and the regenerated ones have not been run.
 - `pfc_top.sv` has over 600 lines without blanks and comments, nearly all
   of them port connections of the unit instances.
 - Verilator 5.052 fails when a struct type parameter is handed on to a child
